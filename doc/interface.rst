@@ -1,0 +1,197 @@
+Interface specification
+=======================
+
+Tangelo-MIMO detects up to 8 spatial layers from up to 16 receive ports per resource element (RE) and emits 8-bit max-log LLRs. The block has one clock (``clk``, 368.64 MHz) and one synchronous active-low reset (``rst_n``). It is controlled through an AXI4-Lite register file. Work is given to it as jobs, each of which names a range of PRBs on one DMRS occasion, and the data arrives on two AXI4-Stream inputs: one for channel matrices and one for REs. Results leave on one AXI4-Stream output.
+
+All number formats, the detection algorithm and its rounding are in the numerics note (doc/numerics.rst). This note covers what is seen at the ports and registers.
+
+Ports
+-----
+
+==================  =====  ======  ===========================================================
+Port                Dir    Width   Description
+==================  =====  ======  ===========================================================
+clk                 in     1       clock
+rst_n               in     1       synchronous reset, active low
+s_axil_awvalid      in     1       AXI4-Lite write address
+s_axil_awready      out    1
+s_axil_awaddr       in     12
+s_axil_awprot       in     3       ignored
+s_axil_wvalid       in     1       AXI4-Lite write data
+s_axil_wready       out    1
+s_axil_wdata        in     32
+s_axil_wstrb        in     4
+s_axil_bvalid       out    1       AXI4-Lite write response
+s_axil_bready       in     1
+s_axil_bresp        out    2
+s_axil_arvalid      in     1       AXI4-Lite read address
+s_axil_arready      out    1
+s_axil_araddr       in     12
+s_axil_arprot       in     3       ignored
+s_axil_rvalid       out    1       AXI4-Lite read data
+s_axil_rready       in     1
+s_axil_rdata        out    32
+s_axil_rresp        out    2
+s_ch_tvalid         in     1       channel matrices
+s_ch_tready         out    1
+s_ch_tdata          in     256
+s_ch_tlast          in     1
+s_re_tvalid         in     1       REs
+s_re_tready         out    1
+s_re_tdata          in     256
+s_re_tlast          in     1
+s_apr_tvalid        in     1       a priori LLRs of a rescore job
+s_apr_tready        out    1
+s_apr_tdata         in     256
+s_apr_tlast         in     1
+m_llr_tvalid        out    1       LLRs
+m_llr_tready        in     1
+m_llr_tdata         out    256
+m_llr_tkeep         out    32
+m_llr_tlast         out    1
+m_llr_tuser         out    9       [7:0] job tag, [8] error
+irq                 out    1       level, active high
+==================  =====  ======  ===========================================================
+
+The ports and their packing are the same in every build. A build without the iterative pass holds ``s_apr_tready`` low.
+
+Streams
+-------
+
+Every complex word on a stream is 32 bits, with I in ``[15:0]`` and Q in ``[31:16]``, both S4.11. Entry ``n`` of a beat sits at ``tdata[32n+31:32n]``. Stream ports follow AXI4-Stream: a beat moves in a cycle where both ``tvalid`` and ``tready`` are high.
+
+Channel stream (s_ch)
+    Each matrix is 17 beats. The header beat carries the noise variance ``sigma^2`` in ``[15:0]`` (U2.14), and the other bits are ignored. Beats 1 to 16 carry one receive port each, port ``k`` in beat ``k+1``, with layer ``j`` in entry ``j``. ``tlast`` is high on beat 16. Entries for ports at or above the job's port count, and for layers at or above its layer count, are ignored. Matrices are sent in job order and, within a job, for PRBs in ascending order.
+
+RE stream (s_re)
+    Each RE is two beats: ports 0 to 7 in the first and ports 8 to 15 in the second, port ``k`` in entry ``k mod 8``. Ports at or above the job's port count are ignored. A job's REs are sent in the order symbol, then subcarrier ascending over the job's PRBs, so the 12 REs of a PRB are consecutive. ``tlast`` is high on the second beat of the job's last RE.
+
+A priori stream (s_apr)
+    Used only by rescore jobs of the iterative pass. It carries the LLRs of the job's REs in the same packing as ``m_llr``, with ``tlast`` on the job's last beat.
+
+LLR stream (m_llr)
+    Every RE starts on a new beat. Its ``L * Qm`` LLRs follow in NR order, layer-major with ``Qm`` bits per layer, byte ``n`` of the RE at ``tdata[8n+7:8n]`` of its first beat for ``n < 32`` and of its second beat otherwise. An RE takes one beat when ``L * Qm <= 32`` and two beats otherwise. ``tkeep`` marks the bytes that hold LLRs. ``tlast`` is high on the last beat of a job, and ``tuser[7:0]`` carries the job's tag on every beat. ``tuser[8]`` is described under Errors. The LLRs are signed, in quarters of a nat, and a positive value favours bit 0. Layers are in the NR layer order of the channel matrix, so the layer permutation of the detector is not visible.
+
+The output is never reordered. REs leave in the order they came in, jobs leave in the order they were pushed, and a job's beats are contiguous. The sink can hold ``m_llr_tready`` low for any time. ``m_llr_tvalid`` and the beat stay stable until the beat is taken.
+
+Jobs
+----
+
+A job covers one DMRS occasion of an allocation. The host writes the job registers and then writes ``JOB_PUSH``. The push is validated and, when valid and the job table has room, the job is appended. The job table holds 512 jobs. A job stays in the table until its last beat has left ``m_llr``.
+
+A detect job consumes ``PRB count`` matrices from s_ch and ``PRB count * 12 * symbols`` REs from s_re, and emits that many REs on m_llr. Jobs are served strictly in push order on each stream. A job's channel matrices may arrive before, during or after the previous job's REs, and the block prepares them as soon as their contexts are free.
+
+Contexts and banks
+    Each matrix is prepared into a context, addressed by the job's bank (0 or 1) and the PRB. A context is FREE, BUSY while it is prepared, or READY. It records the job that owns it. A matrix claims its context only when the context is FREE, so s_ch stalls while an earlier job still owns it. REs of a PRB are detected only with a READY context owned by their own job. When a job's last RE has been detected, every context the job owns returns to FREE. Jobs that follow each other should use alternate banks, because a job on the same bank and PRBs as the one before it waits until that job has finished detection. Reusing a bank is always correct.
+
+Rules for the host
+    * Send a job's matrices and REs only after its push was accepted.
+    * Queue the store jobs of a transport block before its rescore jobs.
+
+Descriptor validation
+    A push is rejected, with ``ERROR.DESC_INVALID`` set, when any of these holds: ``PRB count`` is 0, ``first PRB + PRB count > 273``, ``symbols`` is 0 or above 14, ``layers`` is 0 or above 8, ``ports`` is 0 or above 16, ``layers > ports``, ``K`` is 0 or above 8, the pass type is 3, the pass type is store or rescore in a build without the iterative pass, or the window of a store or rescore job (``window base + PRB count * 12 * symbols``) exceeds 2,048 REs. A push with the table full is rejected with ``ERROR.TABLE_FULL``. A push while a soft reset runs or before the restart that follows it is rejected with ``ERROR.PUSH_BLOCKED``. A rejected job is not queued, and the host must not send its beats.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. Fields not listed read as 0 and ignore writes.
+
+=======  ============  ======  =====================================================
+Offset   Name          Access  Description
+=======  ============  ======  =====================================================
+0x000    ID            RO      0x54474C4D
+0x004    BUILD         RO      [0] reduction present, [1] iterative pass present, [31:16] PRBs per bank
+0x008    CTRL          RW      [0] SOFT_RESET, [1] RESTART, both write 1 to act and read 0
+0x00C    STATUS        RO      see below
+0x010    ERROR         W1C     sticky error bits, see below
+0x014    EVENT         W1C     [0] JOB_DONE
+0x018    IRQ_ERR_EN    RW      one enable per ERROR bit
+0x01C    IRQ_EVT_EN    RW      one enable per EVENT bit
+0x020    JOB_PRB       RW      [8:0] first PRB, [24:16] PRB count
+0x024    JOB_CFG       RW      [3:0] layers, [8:4] ports, [13:12] modulation, [19:16] K, [21:20] pass type, [24] bank, [31:28] symbols
+0x028    JOB_LLL       RW      [7:0] swap cap, 16 after reset
+0x02C    JOB_WIN       RW      [10:0] window base
+0x030    JOB_TAG       RW      [7:0] tag
+0x034    JOB_PUSH      WO      any write pushes the job; reads return 0
+0x038    JOB_LAST      RO      [8:0] table slot of the last accepted job, [31] set once a job was accepted
+0x040    CNT_RE_IN     RO      REs admitted to detection
+0x044    CNT_RE_OUT    RO      REs that left m_llr
+0x048    CNT_MATRIX    RO      matrices accepted
+0x04C    CNT_JOB_DONE  RO      jobs whose last beat left m_llr
+0x050    CNT_LLL_CAP   RO      contexts whose reduction reached its swap cap
+0x060    CTX_ADDR      RW      [8:0] PRB, [9] bank, [15:12] field, [27:16] word
+0x064    CTX_DATA      RO      the context word at CTX_ADDR
+0x068    CTX_STATE     RO      [1:0] state of the context at CTX_ADDR, [24:16] owning slot
+=======  ============  ======  =====================================================
+
+The job registers are shadows. A push copies all of them into the job table at once, and they keep their values, so a host changes only what differs between jobs. Modulation is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM and 3 for 256-QAM. The pass type is 0 for detect, 1 for detect and store, 2 for rescore. The counters are 32 bits and wrap.
+
+STATUS
+    ``[1:0]`` phase (0 running, 1 draining, 2 in soft reset, 3 flushing), ``[2]`` job table empty, ``[3]`` job table full, ``[6:4]`` what the oldest job waits on (0 nothing, 1 s_ch, 2 s_re, 3 s_apr, 4 a context, 5 m_llr), ``[25:16]`` number of jobs in the table.
+
+ERROR
+    ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
+
+``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set.
+
+Context readback
+    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Field 0 is Q1^H (word ``16r + k`` is row ``r``, port ``k``, as a complex word). Field 1 is the tree data (word ``16l + i`` holds ``nr[i][l]`` in ``[15:0]``, and word ``16l + 15`` holds ``r2[l]`` in ``[15:0]`` with zmin in ``[23:16]`` and zmax in ``[31:24]``). Field 2 is the LLR data (word 0 the permutation, word 1 ``sigma^2``, word 2 ``1/sigma^2``). Field 3 is the rotation data (words 0 to 15 the displacement, words 16 to 23 the reciprocals). ``CTX_STATE`` is fetched the same way as field 15, whose only word holds the state in ``[1:0]`` and the owning slot in ``[24:16]``. A read of ``CTX_DATA`` completes once the word has been fetched, which can take up to 64 cycles while detection loads contexts. Readback of a context that is BUSY returns whatever the store holds.
+
+Concurrent requests
+-------------------
+
+* The write and read channels of AXI4-Lite are served independently. When a read and a write of the same register are accepted in the same cycle, the read returns the value before the write.
+* A push and an ERROR clear in the same cycle are independent. A push that is rejected sets its ERROR bit even when the same cycle clears it.
+* A context is released and claimed in separate cycles. A matrix that finds its context owned by a job that is being released this cycle claims it in a later cycle.
+* When several counters or ERROR bits change in one cycle, all changes take effect.
+* s_ch and s_re are independent. The order in which matrices and REs of different jobs arrive across the two streams is free, within the rules for the host above.
+
+Errors
+------
+
+===============================================  ===================================================================
+Case                                             Outcome
+===============================================  ===================================================================
+invalid descriptor, table full, push blocked     not queued, ERROR bit
+s_re TLAST early (before the job's last RE)      the RE that TLAST ends, when it lacks its second beat, and the job's missing REs are output as erasures (every LLR 0), RE_EARLY_LAST
+s_re TLAST missing on the job's last RE          the following beats up to and including the next TLAST are dropped, RE_LATE_LAST
+s_ch TLAST early                                 the matrix is padded with zero rows, CH_EARLY_LAST
+s_ch TLAST missing on beat 16                    beats up to and including the next TLAST are dropped, CH_LATE_LAST
+s_apr TLAST early or late                        as for s_re, APR_EARLY_LAST or APR_LATE_LAST
+unmapped register address                        SLVERR, reads return 0
+===============================================  ===================================================================
+
+``tuser[8]`` is set on every beat of an erased RE, on every beat of an RE whose matrix had a framing error, and on the last beat of a job that had any framing error on any stream. Framing recovers at every TLAST, so the next job is correct.
+
+An erased RE of a store job writes an erasure mark into its window entry instead of a candidate list. A rescore job outputs LLR 0 with ``tuser[8]`` set for every RE whose entry carries the mark, so the lists of an older transport block left in the window are never rescored as if they were current.
+
+A noise variance of zero is valid. It gives no regularization, the saturated 1/sigma^2, and LLRs at the clamp value unless two candidates tie.
+
+Resets
+------
+
+``rst_n`` resets the whole block. While it is low, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The block accepts transfers from the first cycle after ``rst_n`` is high again.
+
+Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath and the job table, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
+
+1. Draining. The input streams stop accepting beats. A beat presented on ``m_llr`` stays until it is taken. If a job's output is open (some of its beats have left and its last has not), one more beat closes it, with ``tlast`` high, ``tkeep`` all zero, ``tuser[8]`` high and the job's tag.
+2. Soft reset. The datapath and the job table are held in reset for 16 cycles. Every ``tready`` is low and ``m_llr_tvalid`` is low.
+3. Flushing. s_ch, s_re and s_apr accept every beat and drop it, and pushes are rejected with PUSH_BLOCKED. The host stops its sources, waits for the beats they still present to drain, and writes ``CTRL.RESTART``. The block then runs normally with an empty job table.
+
+Flushing exists because a source may be presenting a beat when the soft reset starts, and AXI4-Stream does not allow it to withdraw that beat. Without the flush, the stale beat would be taken as the first beat of the next job. The register interface stays available throughout a soft reset. A write of ``SOFT_RESET`` while one runs has no effect.
+
+Performance
+-----------
+
+=======================================================  ========================
+Figure                                                   Requirement
+=======================================================  ========================
+REs detected per second, 8 layers, 16 ports, 64-QAM,     at least 91.7 M
+K = 8, random channels, no backpressure
+last s_re beat of an RE to the last m_llr beat of it,    at most 224 cycles
+context resident
+last s_ch beat of a matrix to its context READY          at most 1,024 cycles
+matrices per second                                      one every 336 cycles
+=======================================================  ========================
+
+Detection runs at one RE every 4 cycles whatever the job parameters, so the latency does not depend on layers, K, modulation or data.
