@@ -1,0 +1,158 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+MAKEFLAGS += --no-builtin-rules
+
+include tools/tools.mk
+
+# DESIGN
+TOP ?= tgl_top
+RTL_LIST ?= rtl/tgl_rtl.f
+MACRO_LIST ?= rtl/tgl_macros_sim.f
+CHECK_LIST ?= rtl/tgl_checks.f
+LINT_WAIVERS ?= rtl/lint_waivers.vlt
+SDC ?= syn/constraints.sdc
+BUILD_DIR ?= build
+MACRO_MODELS = $(or $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_LIST)),$(error no macro models in $(MACRO_LIST)))
+
+# BUILDS
+BUILDS ?= base
+BUILD_PARAMS_full := LR_EN=1 ITER_EN=1
+BUILD_PARAMS_nolr := LR_EN=0 ITER_EN=1
+BUILD_PARAMS_noiter := LR_EN=1 ITER_EN=0
+BUILD_PARAMS_base := LR_EN=0 ITER_EN=0
+build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_$(1)))
+
+# TESTS
+UNIT_TESTS ?= ram
+TOP_TESTS ?=
+TOP_TB ?= tb_top
+TOP_TB_LIST ?= dv/tb/tb.f
+SEED ?= 1
+TEST_TIMEOUT ?= 600
+TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
+RESULTS_DIR := $(BUILD_DIR)/results
+SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
+
+# LIBRARIES
+PLATFORM_DIR = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/platforms/asap7
+LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(LIB_DIR)/$(basename $(notdir $(model))).lib)
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: all lint elab synth test coverage format-check clean
+all: lint test elab
+
+# LINT
+lint: $(BUILDS:%=lint-%)
+	@[ -n "$(strip $(BUILDS))" ] || { echo "lint: BUILDS is empty"; exit 1; }
+
+lint-%:
+	@mkdir -p $(BUILD_DIR)/lint/$* $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/lint_$*.pass && touch $(RESULTS_DIR)/lint_$*.fail
+	@echo "lint $*: $(call build_params,$*)"
+	@$(call verilator_lint,$(TOP),$(call build_params,$*),$(LINT_WAIVERS),-f $(RTL_LIST) -f $(MACRO_LIST)) \
+	  > $(BUILD_DIR)/lint/$*/verilator.log 2>&1 || { cat $(BUILD_DIR)/lint/$*/verilator.log; exit 1; }
+	@$(call slang_lint,$(TOP),$(call build_params,$*),-f $(RTL_LIST) -f $(MACRO_LIST)) \
+	  > $(BUILD_DIR)/lint/$*/slang.log 2>&1 || { cat $(BUILD_DIR)/lint/$*/slang.log; exit 1; }
+	@grep -Eq '$(SLANG_PASS)' $(BUILD_DIR)/lint/$*/slang.log || { cat $(BUILD_DIR)/lint/$*/slang.log; exit 1; }
+	@mv $(RESULTS_DIR)/lint_$*.fail $(RESULTS_DIR)/lint_$*.pass
+	@echo "lint $*: clean"
+
+# ELABORATION
+elab: $(BUILDS:%=elab-%)
+	@[ -n "$(strip $(BUILDS))" ] || { echo "elab: BUILDS is empty"; exit 1; }
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab/$* $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/elab_$*.pass && touch $(RESULTS_DIR)/elab_$*.fail
+	@rm -f $(BUILD_DIR)/elab/$*/record.json
+	@echo "elab $*: $(call build_params,$*)"
+	@$(call synth_lint,$(BUILD_DIR)/elab/$*/record.json,$(TOP),$(call build_params,$*),$(RTL_LIST),$(MACRO_MODELS)) \
+	  > $(BUILD_DIR)/elab/$*/elab.log 2>&1 || { cat $(BUILD_DIR)/elab/$*/elab.log; exit 1; }
+	@grep -Eq '$(SYNTH_PASS)' $(BUILD_DIR)/elab/$*/record.json || { cat $(BUILD_DIR)/elab/$*/elab.log; exit 1; }
+	@mv $(RESULTS_DIR)/elab_$*.fail $(RESULTS_DIR)/elab_$*.pass
+	@echo "elab $*: clean"
+
+# SYNTHESIS
+synth: $(BUILDS:%=synth-%)
+	@[ -n "$(strip $(BUILDS))" ] || { echo "synth: BUILDS is empty"; exit 1; }
+
+synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@rm -f $(BUILD_DIR)/synth/$*/record.json
+	@echo "synth $*: $(call build_params,$*)"
+	@$(call synth_run,$(BUILD_DIR)/synth/$*/record.json,$(TOP),$(call build_params,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE_CELLS),$(BUILD_DIR)/synth/$*) \
+	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { cat $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
+	@grep -Eq '$(SYNTH_PASS)' $(BUILD_DIR)/synth/$*/record.json || { cat $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
+	@test -s $(BUILD_DIR)/synth/$*/$(TOP).v || { echo "synth $*: no netlist"; exit 1; }
+	@for pattern in $(SYNTH_EXPECTED); do \
+	  grep -Eq "$$pattern" $(BUILD_DIR)/synth/$*/results.rpt || { echo "synth $*: results.rpt lacks $$pattern"; exit 1; }; \
+	done
+	@grep -E '^(cells|area|worst slack|total negative slack) ' $(BUILD_DIR)/synth/$*/results.rpt | sed 's/^/synth $*: /'
+	@grep -Eq '$(SYNTH_TIMING_MET)' $(BUILD_DIR)/synth/$*/synth.log || { echo "synth $*: clock missed, see timing.rpt"; exit 1; }
+	@! grep -Eq '^worst slack -' $(BUILD_DIR)/synth/$*/results.rpt || { echo "synth $*: negative slack, see timing.rpt"; exit 1; }
+
+# TESTS
+# Lint, elab and every test leave $(RESULTS_DIR)/NAME.pass or NAME.fail, and test fails unless all of TESTS passed.
+test: $(TESTS:%=run-%)
+	@passed=0; failed=0; \
+	for name in $(TESTS); do \
+	  if [ -f $(RESULTS_DIR)/$$name.pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $(words $(TESTS)) -gt 0 ] && [ $$failed -eq 0 ]
+
+# A unit test NAME lives in dv/unit/NAME, lists its files in tb.f and has the top tb_NAME.
+run-unit_%:
+	@$(call run_test,unit_$*,tb_$*,$(SIM_SOURCES) -f dv/unit/$*/tb.f)
+
+# A top-level test NAME runs the shared testbench with +test=NAME.
+run-top_%:
+	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) +test=$*)
+
+# $(call run_test,NAME,TB_TOP,SOURCES)
+define run_test
+mkdir -p $(RESULTS_DIR) $(BUILD_DIR)/tests/$(1); \
+rm -f $(RESULTS_DIR)/$(1).pass $(RESULTS_DIR)/$(1).fail; \
+log=$(BUILD_DIR)/tests/$(1)/sim.log; \
+if timeout $(TEST_TIMEOUT) $(call sim_run,$(2),$(SEED),$(3)) > $$log 2>&1 \
+  && grep -q '^TEST PASSED' $$log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log; then \
+  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1)"; \
+else \
+  touch $(RESULTS_DIR)/$(1).fail; echo "FAIL $(1), see $$log"; tail -n 20 $$log; \
+fi
+endef
+
+# COVERAGE
+# Unit tests run once more in Verilator, which counts lines and branches.
+coverage: $(UNIT_TESTS:%=cov-unit_%)
+
+cov-unit_%:
+	@mkdir -p $(BUILD_DIR)/coverage/unit_$*
+	@$(call cov_build,tb_$*,$(BUILD_DIR)/coverage/unit_$*/obj,$(SIM_SOURCES) -f dv/unit/$*/tb.f) \
+	  > $(BUILD_DIR)/coverage/unit_$*/build.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_$*/build.log; exit 1; }
+	@timeout $(TEST_TIMEOUT) $(call cov_run,$(BUILD_DIR)/coverage/unit_$*/obj,tb_$*,$(SEED),$(BUILD_DIR)/coverage/unit_$*/coverage.dat) \
+	  > $(BUILD_DIR)/coverage/unit_$*/sim.log 2>&1 || { tail -n 20 $(BUILD_DIR)/coverage/unit_$*/sim.log; exit 1; }
+	@grep -q '^TEST PASSED' $(BUILD_DIR)/coverage/unit_$*/sim.log || { tail -n 20 $(BUILD_DIR)/coverage/unit_$*/sim.log; exit 1; }
+	@$(call cov_report,$(BUILD_DIR)/coverage/unit_$*/coverage.dat,$(BUILD_DIR)/coverage/unit_$*/annotated) \
+	  > $(BUILD_DIR)/coverage/unit_$*/report.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_$*/report.log; exit 1; }
+	@grep -E '$(COV_TOTAL_PATTERN)' $(BUILD_DIR)/coverage/unit_$*/report.log | sed 's/^/coverage unit_$*: /'
+
+# FORMAT
+format-check:
+	@unformatted=0; \
+	for file in rtl/*.sv rtl/macros/*.sv; do \
+	  $(FORMAT) $(FORMAT_CHECK_FLAGS) $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; unformatted=1; }; \
+	done; \
+	[ $$unformatted -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/tests $(BUILD_DIR)/results \
+	  $(BUILD_DIR)/coverage

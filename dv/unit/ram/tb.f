@@ -1,0 +1,2 @@
+dv/unit/ram/tb_ram_shape.sv
+dv/unit/ram/tb_ram.sv

@@ -1,0 +1,1 @@
+rtl/tgl_ram_sp_check.sv
