@@ -1,0 +1,54 @@
+set options [dict create -params {} -dont_use {} -threads 1]
+foreach {name value} $argv {
+  dict set options $name $value
+}
+foreach name {-top -files -sdc -libs -out} {
+  if {![dict exists $options $name]} {
+    puts stderr "synth.tcl: $name is missing"
+    exit 2
+  }
+}
+set top [dict get $options -top]
+set out [dict get $options -out]
+file mkdir $out
+
+# SOURCES FROM THE FILE LIST
+set sources {}
+set list_file [open [dict get $options -files]]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list_file
+
+# LIBRARIES AND DESIGN
+set_thread_count [dict get $options -threads]
+read_liberty {*}[dict get $options -libs]
+if {[llength [dict get $options -dont_use]] > 0} {
+  set_dont_use -quiet [dict get $options -dont_use]
+}
+set parameters {}
+foreach parameter [dict get $options -params] {
+  lappend parameters -parameter $parameter
+}
+read_rtl -top $top {*}$parameters $sources
+
+# Keep every register in its own polarity so that equivalence checks can match stored values.
+set_design_rules -same_polarity
+link_design $top
+read_sdc [dict get $options -sdc]
+synthesize
+
+# RESULTS
+write_netlist $out/$top.v
+report_design_area > $out/area.rpt
+report_cell_usage >> $out/area.rpt
+report_memories >> $out/area.rpt
+report_results > $out/results.rpt
+report_checks -path_count 20 > $out/timing.rpt
+report_wns >> $out/timing.rpt
+report_tns >> $out/timing.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt

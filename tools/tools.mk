@@ -1,0 +1,50 @@
+# SIMULATOR
+SIM := poppy
+SIM_FLAGS := --timescale 1ns/1ps
+SIM_FAIL_PATTERN := ^(%Error|Error|ERROR|FATAL|Fatal)|[Aa]ssertion.*fail
+# $(call sim_run,TOP,SEED,SOURCES)
+sim_run = $(SIM) sim $(SIM_FLAGS) $(3) --top $(1) --seed $(2)
+# $(call sim_random_init,SEED): every flop and memory of the design starts from a random two-state value
+sim_random_init = --two-state=random:$(1) --two-state-module tgl_top
+
+# LINT
+VERILATOR := verilator
+VERILATOR_LINT_FLAGS := --lint-only -Wall --timescale 1ns/1ps
+# $(call verilator_lint,TOP,PARAMS,WAIVERS,SOURCES)
+verilator_lint = $(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(1) $(addprefix -G,$(2)) $(3) $(4)
+
+SLANG := slang
+SLANG_FLAGS := --error-limit 50
+SLANG_PASS := ^Build succeeded: 0 errors
+# $(call slang_lint,TOP,PARAMS,SOURCES)
+slang_lint = $(SLANG) $(SLANG_FLAGS) --top $(1) $(addprefix -G ,$(2)) $(3)
+
+# COVERAGE
+VERILATOR_COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal --timescale 1ns/1ps -j 0
+VERILATOR_COV_REPORT := verilator_coverage
+COV_TOTAL_PATTERN := ^ +(line|branch) +: [0-9.]+%
+# $(call cov_build,TOP,OBJ_DIR,SOURCES)
+cov_build = $(VERILATOR) $(VERILATOR_COV_FLAGS) --top-module $(1) -Mdir $(2) $(3)
+# $(call cov_run,OBJ_DIR,TOP,SEED,DATA_FILE)
+cov_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+coverage+file+$(4)
+# $(call cov_report,DATA_FILE,ANNOTATE_DIR)
+cov_report = $(VERILATOR_COV_REPORT) --annotate $(2) $(1)
+
+# SYNTHESIS
+SYNTH := gatesyn
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_PASS := "end": *"pass"
+SYNTH_LINT_FLAGS := lint --rules chip --no-latches
+# $(call synth_lint,RECORD,TOP,PARAMS,FILELIST,MACRO_MODELS)
+synth_lint = $(SYNTH) --run-record $(1) $(SYNTH_LINT_FLAGS) --top $(2) $(addprefix -G ,$(3)) \
+  $(foreach model,$(5),--ours $(model) --blackbox $(basename $(notdir $(model)))) -f $(4)
+SYNTH_SCRIPT := tools/synth.tcl
+# $(call synth_run,RECORD,TOP,PARAMS,FILELIST,SDC,LIBS,DONT_USE,OUT_DIR)
+synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) \
+  -libs "$(6)" -dont_use "$(7)" -threads $(SYNTH_THREADS) -out $(8)
+SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
+SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
+
+# FORMAT
+FORMAT := verible-verilog-format
+FORMAT_CHECK_FLAGS := --verify
