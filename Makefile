@@ -25,7 +25,7 @@ BUILD_PARAMS_base := LR_EN=0 ITER_EN=0
 build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_$(1)))
 
 # TESTS
-UNIT_TESTS ?= ram
+UNIT_TESTS ?= ram regs
 TOP_TESTS ?=
 TOP_TB ?= tb_top
 TOP_TB_LIST ?= dv/tb/tb.f
@@ -112,6 +112,14 @@ test: $(TESTS:%=run-%)
 # A unit test NAME lives in dv/unit/NAME, lists its files in tb.f and has the top tb_NAME.
 run-unit_%:
 	@$(call run_test,unit_$*,tb_$*,$(SIM_SOURCES) -f dv/unit/$*/tb.f)
+
+# The register test reaches the block through the offsets and fields of the software header.
+run-unit_regs: build/header/tb_regs_header_pkg.sv
+
+build/header/tb_regs_header_pkg.sv: sw/tgl_regs.h dv/unit/regs/header_dump.c
+	@mkdir -p build/header
+	@$(CC) -std=c99 -Wall -Werror -Isw -o build/header/header_dump dv/unit/regs/header_dump.c
+	@build/header/header_dump > $@
 
 # A top-level test NAME runs the shared testbench with +test=NAME.
 run-top_%:

@@ -17,3 +17,5 @@ rtl/tgl_rel_if.sv
 rtl/tgl_res_if.sv
 rtl/tgl_rot_ld_if.sv
 rtl/tgl_ram_sp.sv
+rtl/tgl_job_table.sv
+rtl/tgl_regs.sv

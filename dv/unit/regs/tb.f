@@ -1,0 +1,2 @@
+build/header/tb_regs_header_pkg.sv
+dv/unit/regs/tb_regs.sv
