@@ -63,12 +63,18 @@ module tgl_job_table
   logic [$clog2(CLIENTS)-1:0] rr_next;
 
   always_comb begin
+    logic found;
+    int   candidate;
     grant = '0;
-    if (!push) begin
-      for (int n = 0; n < CLIENTS; n++) begin
-        int c;
-        c = (int'(rr_next) + n) % CLIENTS;
-        if (wants[c] && grant == '0) grant[c] = 1'b1;
+    found = 1'b0;
+    for (int n = 0; n < CLIENTS; n++) begin
+      candidate = int'(rr_next) + n;
+      if (candidate >= CLIENTS) candidate = candidate - CLIENTS;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (!push && !found && c == candidate && wants[c]) begin
+          grant[c] = 1'b1;
+          found = 1'b1;
+        end
       end
     end
   end
