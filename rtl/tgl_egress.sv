@@ -1,0 +1,291 @@
+// Egress: result buffer, layer order restore and the m_llr stream.
+module tgl_egress
+  import tgl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    tgl_ctl_if.egress    ctl,
+    tgl_res_if.sink      res,
+    tgl_credit_if.egress credit,
+    tgl_job_if.client    job,
+    tgl_evt_if.egress    evt,
+
+    output logic                   m_llr_tvalid,
+    input  logic                   m_llr_tready,
+    output logic [     AXIS_W-1:0] m_llr_tdata,
+    output logic [AXIS_KEEP_W-1:0] m_llr_tkeep,
+    output logic                   m_llr_tlast,
+    output logic [    TUSER_W-1:0] m_llr_tuser
+);
+
+  localparam int RE_BYTES = MAX_LAYERS * 8;
+  localparam int RE_W = RE_BYTES * LLR_W;
+  localparam int BYTES_W = $clog2(RE_BYTES + 1);
+  localparam int PTR_W = $clog2(RE_CREDITS);
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic               flag;         // error or erasure
+    logic               last_of_job;
+    logic [BYTES_W-1:0] bytes;
+  } re_meta_t;
+
+  logic reset;
+
+  assign reset = !rst_n || ctl.dp_reset;
+
+  // LAYER ORDER
+  // Sorted layer k goes to NR layer perm[k]. The inverse is taken by matching, so every NR layer
+  // selects the one sorted layer that names it.
+  logic [MAX_LAYERS-1:0][7:0][LLR_W-1:0] nr_llr;
+  logic [   BYTES_W-1:0]                 in_bytes;
+  logic [      RE_W-1:0]                 in_packed;
+
+  always_comb begin
+    nr_llr = '0;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      for (int sorted = 0; sorted < MAX_LAYERS; sorted++) begin
+        if (res.perm[3*sorted+:3] == 3'(layer)) nr_llr[layer] |= res.llr[sorted];
+      end
+    end
+  end
+
+  // PACKING
+  always_comb begin
+    case (res.sb.modulation)
+      MOD_QPSK:  in_bytes = BYTES_W'(res.sb.layers) << 1;
+      MOD_QAM16: in_bytes = BYTES_W'(res.sb.layers) << 2;
+      MOD_QAM64: in_bytes = (BYTES_W'(res.sb.layers) << 2) + (BYTES_W'(res.sb.layers) << 1);
+      default:   in_bytes = BYTES_W'(res.sb.layers) << 3;
+    endcase
+  end
+
+  always_comb begin
+    in_packed = '0;
+    for (int index = 0; index < RE_BYTES; index++) begin
+      logic [LLR_W-1:0] value;
+      case (res.sb.modulation)
+        MOD_QPSK:  value = index / 2 < MAX_LAYERS ? nr_llr[index/2][index%2] : '0;
+        MOD_QAM16: value = index / 4 < MAX_LAYERS ? nr_llr[index/4][index%4] : '0;
+        MOD_QAM64: value = index / 6 < MAX_LAYERS ? nr_llr[index/6][index%6] : '0;
+        default:   value = nr_llr[index/8][index%8];
+      endcase
+      if (BYTES_W'(index) < in_bytes && !res.sb.erasure) in_packed[index*LLR_W+:LLR_W] = value;
+    end
+  end
+
+  // INPUT REGISTER
+  logic                pack_valid;
+  logic     [RE_W-1:0] pack_data;
+  re_meta_t            pack_meta;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      pack_valid <= 1'b0;
+    end else begin
+      pack_valid <= res.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res.valid) begin
+      pack_data <= in_packed;
+      pack_meta.tag <= res.sb.tag;
+      pack_meta.flag <= res.sb.error || res.sb.erasure;
+      pack_meta.last_of_job <= res.sb.last_of_job;
+      pack_meta.bytes <= in_bytes;
+    end
+  end
+
+  // RESULT BUFFER
+  // Writes take the port whenever they come, because the input never stalls. A fetch waits for
+  // a cycle without a write.
+  logic     [ PTR_W:0] write_ptr;
+  logic     [ PTR_W:0] fetch_ptr;
+  re_meta_t            meta_q       [RE_CREDITS];
+  logic                fetch;
+  logic                fetch_return;
+  re_meta_t            fetch_meta;
+  logic     [RE_W-1:0] buffer_rdata;
+
+  tgl_ram_sp #(
+      .DEPTH(RE_CREDITS),
+      .WIDTH(RE_W)
+  ) u_buffer (
+      .clk  (clk),
+      .en   (pack_valid || fetch),
+      .we   (pack_valid),
+      .addr (pack_valid ? write_ptr[PTR_W-1:0] : fetch_ptr[PTR_W-1:0]),
+      .wdata(pack_data),
+      .rdata(buffer_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pack_valid) meta_q[write_ptr[PTR_W-1:0]] <= pack_meta;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      write_ptr <= '0;
+      fetch_ptr <= '0;
+      fetch_return <= 1'b0;
+    end else begin
+      if (pack_valid) write_ptr <= write_ptr + 1'b1;
+      if (fetch) fetch_ptr <= fetch_ptr + 1'b1;
+      fetch_return <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) fetch_meta <= meta_q[fetch_ptr[PTR_W-1:0]];
+  end
+
+  // HOLD REGISTER
+  logic                 hold_valid;
+  logic                 hold_second;  // the next beat of the held RE is its second
+  logic     [ RE_W-1:0] hold_data;
+  re_meta_t             hold_meta;
+  logic                 hold_two;
+  logic                 hold_end;  // the beat loaded now ends the held RE
+  logic                 load;
+  logic                 load_re;
+  logic                 draining;
+  logic                 closing_load;
+  logic                 m_llr_tvalid_q;
+  logic                 job_open;
+  logic     [TAG_W-1:0] open_tag;
+
+  assign hold_two = hold_meta.bytes > BYTES_W'(AXIS_KEEP_W);
+  assign hold_end = !hold_two || hold_second;
+  assign load = (!m_llr_tvalid_q || m_llr_tready) && !draining;
+  assign load_re = load && hold_valid;
+
+  assign fetch = !pack_valid && write_ptr != fetch_ptr && !fetch_return &&
+      (!hold_valid || (load_re && hold_end)) && !draining;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      hold_valid  <= 1'b0;
+      hold_second <= 1'b0;
+    end else if (fetch_return) begin
+      hold_valid  <= 1'b1;
+      hold_second <= 1'b0;
+    end else if (load_re) begin
+      hold_valid  <= !hold_end;
+      hold_second <= !hold_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_return) begin
+      hold_data <= buffer_rdata;
+      hold_meta <= fetch_meta;
+    end
+  end
+
+  // OUTPUT BEAT
+  logic                   beat_re_end;
+  logic                   beat_closing;
+  logic                   handshake;
+  logic                   job_error;  // flags of the REs of the open job already loaded
+  logic [    BYTES_W-1:0] beat_bytes;
+  logic [AXIS_KEEP_W-1:0] beat_keep;
+
+  assign handshake  = m_llr_tvalid_q && m_llr_tready;
+
+  assign beat_bytes = hold_second ? hold_meta.bytes - BYTES_W'(AXIS_KEEP_W) : hold_meta.bytes;
+
+  always_comb begin
+    for (int index = 0; index < AXIS_KEEP_W; index++)
+    beat_keep[index] = BYTES_W'(index) < beat_bytes;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      m_llr_tvalid_q <= 1'b0;
+      job_error <= 1'b0;
+    end else begin
+      if (load_re || closing_load) m_llr_tvalid_q <= 1'b1;
+      else if (handshake) m_llr_tvalid_q <= 1'b0;
+      if (load_re && hold_end)
+        job_error <= hold_meta.last_of_job ? 1'b0 : job_error || hold_meta.flag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_re) begin
+      m_llr_tdata <= hold_second ? hold_data[AXIS_W+:AXIS_W] : hold_data[AXIS_W-1:0];
+      m_llr_tkeep <= beat_keep;
+      m_llr_tlast <= hold_end && hold_meta.last_of_job;
+      m_llr_tuser <= {
+        hold_meta.flag || (hold_end && hold_meta.last_of_job && job_error), hold_meta.tag
+      };
+      beat_re_end <= hold_end;
+      beat_closing <= 1'b0;
+    end else if (closing_load) begin
+      m_llr_tdata  <= '0;
+      m_llr_tkeep  <= '0;
+      m_llr_tlast  <= 1'b1;
+      m_llr_tuser  <= {1'b1, open_tag};
+      beat_re_end  <= 1'b0;
+      beat_closing <= 1'b1;
+    end
+  end
+
+  assign m_llr_tvalid = m_llr_tvalid_q && rst_n && !ctl.dp_reset;
+
+  // RETURNS AND EVENTS
+  logic re_done;
+  logic job_end;
+
+  assign re_done = handshake && beat_re_end && !beat_closing;
+  assign job_end = re_done && m_llr_tlast;
+
+  assign credit.give = re_done;
+  assign evt.re_out = re_done;
+  assign evt.job_done = job_end;
+  assign job.advance = job_end;
+
+  // DRAIN
+  // After drain_req only the presented beat and, for an open job, one closing beat leave.
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_FLUSH,
+    DRAIN_CLOSE,
+    DRAIN_DONE
+  } drain_e;
+
+  drain_e drain_state;
+
+  assign draining = ctl.drain_req || drain_state != DRAIN_IDLE;
+  assign closing_load = drain_state == DRAIN_FLUSH && !m_llr_tvalid_q && job_open;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      job_open <= 1'b0;
+      open_tag <= '0;
+    end else if (handshake) begin
+      job_open <= !m_llr_tlast;
+      open_tag <= m_llr_tuser[TAG_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      drain_state <= DRAIN_IDLE;
+    end else begin
+      case (drain_state)
+        DRAIN_IDLE: if (ctl.drain_req) drain_state <= DRAIN_FLUSH;
+        DRAIN_FLUSH: begin
+          if (!m_llr_tvalid_q) drain_state <= job_open ? DRAIN_CLOSE : DRAIN_DONE;
+        end
+        DRAIN_CLOSE: if (handshake) drain_state <= DRAIN_DONE;
+        default: drain_state <= DRAIN_DONE;
+      endcase
+    end
+  end
+
+  assign ctl.drain_done = drain_state == DRAIN_DONE;
+
+endmodule
