@@ -1,0 +1,123 @@
+// Stream inputs of the detector: RE admission, channel matrix sorting and the a priori port.
+module tgl_ingress
+  import tgl_pkg::*;
+#(
+    parameter int NUM_PRB_P = NUM_PRB  // PRBs per bank
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              s_re_tvalid,
+    output logic                              s_re_tready,
+    input  logic                 [AXIS_W-1:0] s_re_tdata,
+    input  logic                              s_re_tlast,
+    input  logic                              s_ch_tvalid,
+    output logic                              s_ch_tready,
+    input  logic                 [AXIS_W-1:0] s_ch_tdata,
+    input  logic                              s_ch_tlast,
+    input  logic                              s_apr_tvalid,
+    output logic                              s_apr_tready,
+    input  logic                 [AXIS_W-1:0] s_apr_tdata,
+    input  logic                              s_apr_tlast,
+           tgl_job_if.client                  job_re,
+           tgl_job_if.client                  job_ch,
+           tgl_ctx_re_if.ingress              ctx_re,
+           tgl_ctx_ch_if.ingress              ctx_ch,
+           tgl_re_if.source                   re,
+           tgl_mat_if.source                  mat,
+           tgl_credit_if.ingress              credit,
+           tgl_ctl_if.unit                    ctl,
+           tgl_evt_if.ingress                 evt
+);
+
+  localparam int SEQ_W = SLOT_W + 1;
+
+  logic              re_in;
+  logic              re_early_last;
+  logic              re_late_last;
+  logic  [SEQ_W-1:0] re_seq;
+  wait_e             re_waiting;
+  logic              matrix_in;
+  logic              ch_early_last;
+  logic              ch_late_last;
+  logic  [SEQ_W-1:0] ch_seq;
+  wait_e             ch_waiting;
+
+  // RE SIDE
+  tgl_ingress_re #(
+      .SEQ_W(SEQ_W)
+  ) u_re (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_reset   (ctl.dp_reset),
+      .flush      (ctl.flush),
+      .s_re_tvalid(s_re_tvalid),
+      .s_re_tready(s_re_tready),
+      .s_re_tdata (s_re_tdata),
+      .s_re_tlast (s_re_tlast),
+      .job        (job_re),
+      .ctx        (ctx_re),
+      .re         (re),
+      .credit     (credit),
+      .re_in      (re_in),
+      .early_last (re_early_last),
+      .late_last  (re_late_last),
+      .job_seq    (re_seq),
+      .waiting    (re_waiting)
+  );
+
+  // CHANNEL SIDE
+  tgl_ingress_ch #(
+      .SEQ_W(SEQ_W)
+  ) u_ch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_reset   (ctl.dp_reset),
+      .flush      (ctl.flush),
+      .s_ch_tvalid(s_ch_tvalid),
+      .s_ch_tready(s_ch_tready),
+      .s_ch_tdata (s_ch_tdata),
+      .s_ch_tlast (s_ch_tlast),
+      .job        (job_ch),
+      .ctx        (ctx_ch),
+      .mat        (mat),
+      .matrix_in  (matrix_in),
+      .early_last (ch_early_last),
+      .late_last  (ch_late_last),
+      .job_seq    (ch_seq),
+      .waiting    (ch_waiting)
+  );
+
+  // A PRIORI PORT
+  // This build has no iterative pass, so s_apr only drains beats while flushing.
+  logic unused_apr;
+
+  assign s_apr_tready = rst_n && !ctl.dp_reset && ctl.flush;
+  assign unused_apr   = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, ctl.drain_req};
+
+  // EVENTS
+  logic  [SEQ_W-1:0] seq_gap;
+  logic              ch_first;
+  wait_e             waiting;
+
+  assign seq_gap  = ch_seq - re_seq;
+  assign ch_first = seq_gap[SEQ_W-1] || (seq_gap == '0);
+  assign waiting  = (ch_first && (ch_waiting != WAIT_NONE)) ? ch_waiting : re_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.dp_reset) begin
+      evt.waiting <= WAIT_NONE;
+    end else begin
+      evt.waiting <= waiting;
+    end
+  end
+
+  assign evt.re_in = re_in;
+  assign evt.matrix_in = matrix_in;
+  assign evt.re_early_last = re_early_last;
+  assign evt.re_late_last = re_late_last;
+  assign evt.ch_early_last = ch_early_last;
+  assign evt.ch_late_last = ch_late_last;
+  assign evt.apr_early_last = 1'b0;
+  assign evt.apr_late_last = 1'b0;
+
+endmodule
