@@ -1,0 +1,120 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan, recomputed its budgets and reported only faults they could show with a failing case. A second review of the plan and the requirements followed later. The table keeps each finding, what was done about it and the test or run that would fail on the old plan. Test names are top-level tests of ``make test`` (``top_NAME``) or unit tests (``unit_NAME``) unless another make target is named.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR1
+     - Job A on bank 0 PRBs 0 to 9, then job C on the same bank and PRBs (or A, a one-PRB job B on bank 1, then C). C's first REs find A's READY contexts and are detected with A's channel, and A's release frees contexts under C's REs.
+     - serious
+     - Every context records the job slot that owns it. An RE run is admitted only on a READY context owned by its own job, and a release frees only the job's own contexts.
+     - ``top_bank_reuse``, ``top_bank_reuse_short`` and ``top_bank_reuse_short_backpressure``, checked bit-exact. The ownership assertions of the context store checker run in every test.
+   * - DR2
+     - A tree stage that computes the center, rounding, residual, square and metric after its last parent arrives takes 14 cycles, so the tree alone needs about 228 cycles against 224 end to end.
+     - serious
+     - Paths carry normalized SIC centers, the store holds diagonal-normalized rows and R_ii^2, and every expanded child precomputes what its own children need. A stage is 7 plus at most 4 cycles and the RE path is budgeted at 209.
+     - Per-stage latency assertion in the tree checker, ``unit_kbest``, and the latency figure of ``top_throughput``.
+   * - DR3
+     - Dense packing at one layer QPSK puts 16 REs in one beat, so the first waits 60 cycles. At 8 layers 64-QAM a pause on s_re holds an RE's last beat without limit.
+     - serious
+     - Every RE starts on a beat, with one or two beats and TKEEP marking its bytes. The port runs at most half full and no RE waits for another.
+     - ``top_packing_gaps`` (one layer QPSK and 8 layers 64-QAM with gaps on s_re), with the latency of every RE measured.
+   * - DR4
+     - A detect-and-store job, then jobs that reuse its bank, then its rescore. The permutation lived only in the freed context, so egress un-permutes with another job's permutation.
+     - serious
+     - The candidate window stores each RE's permutation, and rescoring maps the a priori LLRs into detection order with it.
+     - Not built yet. The iterative pass is not part of this release, so the rule stands in the specification and the case in the test plan.
+   * - DR5
+     - s_re loses one beat of job A, so A's TLAST comes early. Framing by count takes job B's first beat into A, and every later job is shifted. The same happens on s_ch. A soft reset during a presented m_llr beat drops TVALID without a handshake.
+     - serious
+     - Framing recovers at every TLAST. An early TLAST pads the missing REs as erasures and a late one drops the extra beats, with errors in status and TUSER. A soft reset holds a presented beat and closes an open packet before the datapath resets.
+     - ``top_re_early_last``, ``top_re_early_last_split``, ``top_re_late_last``, ``top_ch_early_last``, ``top_ch_late_last``, each followed by a clean job checked bit-exact, and ``top_soft_reset_hold``.
+   * - DR6
+     - At a noise variance of zero with two equal columns, the Lovasz test swaps with rho^2 near zero and the saturated 1/rho wipes two rows of R and Q.
+     - serious
+     - A swap whose rho^2 is below the inverse square root's range is not done, and the reduction ends with a degenerate status.
+     - Not built yet. Lattice reduction is not part of this release. ``top_rank_deficient`` and ``top_noise_zero`` run the same channels through the QR and detection path.
+   * - DR7
+     - The stored metric times a saturated 1/sigma^2 is the same maximum for every candidate, so a rescore with zero a priori LLRs gives 0 where the first pass gave the clamp.
+     - minor
+     - The window stores each candidate's metric minus the RE's best metric.
+     - Not built yet (iterative pass).
+   * - DR8
+     - Store S1, rescore R1, store S2, where the decoder needs S2's LLRs before it returns R1's a priori LLRs. The store interlock blocks S2 and nothing moves.
+     - minor
+     - The interlock applies only to overlapping window ranges, the host rule is in the specification, and STATUS shows which stream the oldest job waits on.
+     - Not built yet (iterative pass). The host rule and the STATUS field are in the specification, and ``unit_regs`` reads the field.
+   * - DR9
+     - A rejoin that emits one candidate per cycle adds 4 cycles per RE at K = 8, so the lanes back up.
+     - minor
+     - The rejoin emits one list every 4 cycles and the LLR unit takes two candidates per cycle.
+     - ``top_throughput``
+   * - DR10
+     - With 25 CORDIC engines the QR takes one row per 21 cycles, and the array needs 450 to 510 cycles against its 440.
+     - minor
+     - About 32 engines, one row every 16 cycles, direction bits passed stage by stage. The QR is budgeted at 400 cycles.
+     - Interval and latency assertions of ``unit_qrd``.
+   * - DR11
+     - A 256-bit Q port is read 33 of every 48 cycles by the rotation unit, so a context write takes 99 to 132 cycles.
+     - minor
+     - The rotation field memory is 512 bits wide and holds Q1^H as complex words, so a run reads 9 beats in 48 cycles.
+     - Context preparation latency measured by the top-level checker in ``top_throughput``.
+   * - DR12
+     - Consumer caches loaded at admission need 6 entries for the LLR unit, or admission slips to 88.5 M RE/s.
+     - minor
+     - Loads are triggered just in time along the pipe, with two entries per consumer.
+     - ``top_throughput`` and the load-window assertions of the rotation, tree and LLR checkers.
+   * - DR13
+     - With a saturated reciprocal, a start window of round(c) plus or minus one misses the true minimizer.
+     - minor
+     - Superseded by DR2. The metric is defined on the normalized center, so the enumeration order is exact for any center.
+     - K-smallest survivor assertion of the tree checker, ``unit_kbest``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - SR1
+     - The extended channel adds sigma^2 times the squared norm of s to every candidate metric. At one layer, one port, h = 1 and 16-QAM with the I sample midway between two levels, the max-log LLR of b2 is 0, but the plan gives +0.8.
+     - serious
+     - The LLR unit subtracts the regularization term from each candidate metric before the minima (numerics note, LLR step 2).
+     - ``top_llr_bias`` checked bit-exact, and the model test of the midway case.
+   * - SR2
+     - A source presents job A's last s_re beat with TREADY low when the host starts a soft reset. The stale beat is taken as job B's first beat, and every later job is one packet behind.
+     - serious
+     - After the soft reset the inputs accept and drop every beat, and pushes are rejected, until the host writes CTRL.RESTART.
+     - ``top_flush_restart``
+   * - SR3
+     - With a 16-entry job table, 30 one-PRB jobs ahead of a 243-PRB job keep its contexts from being prepared early, and the RE path idles for most of each occasion.
+     - serious
+     - The job table holds 512 jobs in a RAM, with a read-ahead window for each client, and the slot identifier is 9 bits wide.
+     - ``unit_regs`` fills the table with 512 jobs.
+   * - SR4
+     - With the last parent at cycle 7, the serial path from center update to metric takes 6 cycles where 4 are budgeted, so the tree takes 195 cycles and the RE path 239.
+     - serious
+     - Each parent carries what its children need, so only the compare and select loop and the last adds remain after the last parent.
+     - Per-stage latency assertion of the tree checker and the latency figure of ``top_throughput``.
+   * - SR5
+     - A store job truncated by an early TLAST leaves the window entries of its erased REs from an older transport block, and a later rescore outputs confident LLRs from them.
+     - serious
+     - An erased RE of a store job writes an erasure mark, and a rescore outputs LLR 0 with the error flag for it.
+     - Not built yet (iterative pass). The rule is in the interface specification.
