@@ -176,7 +176,7 @@ Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapat
 
 1. Draining. The input streams stop accepting beats. A beat presented on ``m_llr`` stays until it is taken. If a job's output is open (some of its beats have left and its last has not), one more beat closes it, with ``tlast`` high, ``tkeep`` all zero, ``tuser[8]`` high and the job's tag.
 2. Soft reset. The datapath and the job table are held in reset for 16 cycles. Every ``tready`` is low and ``m_llr_tvalid`` is low.
-3. Flushing. s_ch, s_re and s_apr accept every beat and drop it, and pushes are rejected with PUSH_BLOCKED. The host stops its sources, waits for the beats they still present to drain, and writes ``CTRL.RESTART``. The block then runs normally with an empty job table.
+3. Flushing. s_ch and s_re, and s_apr in a build with the iterative pass, accept every beat and drop it, and pushes are rejected with PUSH_BLOCKED. The host stops its sources, waits for the beats they still present to drain, and writes ``CTRL.RESTART``. The block then runs normally with an empty job table.
 
 Flushing exists because a source may be presenting a beat when the soft reset starts, and AXI4-Stream does not allow it to withdraw that beat. Without the flush, the stale beat would be taken as the first beat of the next job. The register interface stays available throughout a soft reset. A write of ``SOFT_RESET`` while one runs has no effect.
 

@@ -105,6 +105,7 @@ module tgl_egress
   logic     [ PTR_W:0] fetch_ptr;
   re_meta_t            meta_q       [RE_CREDITS];
   logic                fetch;
+  logic                bypass;
   logic                fetch_return;
   re_meta_t            fetch_meta;
   logic     [RE_W-1:0] buffer_rdata;
@@ -132,7 +133,7 @@ module tgl_egress
       fetch_return <= 1'b0;
     end else begin
       if (pack_valid) write_ptr <= write_ptr + 1'b1;
-      if (fetch) fetch_ptr <= fetch_ptr + 1'b1;
+      if (fetch || bypass) fetch_ptr <= fetch_ptr + 1'b1;
       fetch_return <= fetch;
     end
   end
@@ -164,11 +165,18 @@ module tgl_egress
   assign fetch = !pack_valid && write_ptr != fetch_ptr && !fetch_return &&
       (!hold_valid || (load_re && hold_end)) && !draining;
 
+  // An RE that finds the buffer empty and the hold register free goes straight into the hold register.
+  // It is still written to the buffer, and the fetch pointer steps past it, which saves the two cycles of
+  // the buffer round trip on the latency path.
+
+  assign bypass = pack_valid && write_ptr == fetch_ptr && !fetch_return &&
+      (!hold_valid || (load_re && hold_end)) && !draining;
+
   always_ff @(posedge clk) begin
     if (reset) begin
       hold_valid  <= 1'b0;
       hold_second <= 1'b0;
-    end else if (fetch_return) begin
+    end else if (fetch_return || bypass) begin
       hold_valid  <= 1'b1;
       hold_second <= 1'b0;
     end else if (load_re) begin
@@ -181,6 +189,9 @@ module tgl_egress
     if (fetch_return) begin
       hold_data <= buffer_rdata;
       hold_meta <= fetch_meta;
+    end else if (bypass) begin
+      hold_data <= pack_data;
+      hold_meta <= pack_meta;
     end
   end
 

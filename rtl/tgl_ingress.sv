@@ -88,10 +88,10 @@ module tgl_ingress
   );
 
   // A PRIORI PORT
-  // This build has no iterative pass, so s_apr only drains beats while flushing.
+  // Without the iterative pass no rescore job exists, so s_apr never takes a beat, not even while flushing.
   logic unused_apr;
 
-  assign s_apr_tready = rst_n && !ctl.dp_reset && ctl.flush;
+  assign s_apr_tready = 1'b0;
   assign unused_apr   = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, ctl.drain_req};
 
   // EVENTS

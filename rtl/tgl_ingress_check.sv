@@ -70,8 +70,8 @@ module tgl_ingress_check
   assert property (@(posedge clk) in_reset |-> !s_apr_tready)
   else $error("s_apr_tready high in reset");
 
-  assert property (@(posedge clk) disable iff (in_reset) s_apr_tready |-> flush)
-  else $error("s_apr_tready high outside a flush");
+  assert property (@(posedge clk) !s_apr_tready)
+  else $error("s_apr_tready high in a build without the iterative pass");
 
   // SOURCE RULES
   // Beats are compared with === so that entries a source leaves unknown still count as held.
@@ -303,7 +303,6 @@ module tgl_ingress_check
   cover property (@(posedge clk) re_valid && re_sb.error && !re_sb.erasure);
   cover property (@(posedge clk) mat_valid && !mat_ready);
   cover property (@(posedge clk) ctx_ch_claim);
-  cover property (@(posedge clk) s_apr_tvalid && s_apr_tready);
 
 endmodule
 

@@ -157,6 +157,7 @@ module tgl_regs
 
   // WRITE CHANNEL
   logic               aw_held;
+  logic               bvalid_q;
   logic [AXIL_AW-1:0] aw_addr;
   logic               w_held;
   logic [AXIL_DW-1:0] w_data;
@@ -169,7 +170,8 @@ module tgl_regs
   assign s_axil_awready = rst_n && !aw_held;
   assign s_axil_wready = rst_n && !w_held;
   assign write_addr = {aw_addr[AXIL_AW-1:2], 2'b00};
-  assign write_fire = aw_held && w_held && !s_axil_bvalid;
+  assign write_fire = aw_held && w_held && !bvalid_q;
+  assign s_axil_bvalid = rst_n && bvalid_q;
 
   always_comb begin
     for (int b = 0; b < AXIL_DW / 8; b++) write_mask[8*b+:8] = {8{w_strb[b]}};
@@ -197,7 +199,7 @@ module tgl_regs
     if (!rst_n) begin
       aw_held <= 1'b0;
       w_held <= 1'b0;
-      s_axil_bvalid <= 1'b0;
+      bvalid_q <= 1'b0;
       s_axil_bresp <= RESP_OKAY;
     end else begin
       if (s_axil_awvalid && s_axil_awready) aw_held <= 1'b1;
@@ -205,10 +207,10 @@ module tgl_regs
       if (write_fire) begin
         aw_held <= 1'b0;
         w_held <= 1'b0;
-        s_axil_bvalid <= 1'b1;
+        bvalid_q <= 1'b1;
         s_axil_bresp <= write_known ? RESP_OKAY : RESP_SLVERR;
-      end else if (s_axil_bvalid && s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
+      end else if (bvalid_q && s_axil_bready) begin
+        bvalid_q <= 1'b0;
       end
     end
   end
@@ -408,10 +410,15 @@ module tgl_regs
     end
   end
 
+  // Outputs are gated with the reset so that none is high in the first cycle of a reset.
+  logic irq_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) irq <= 1'b0;
-    else irq <= ((error_bits & irq_err_en) != '0) || ((event_bits & irq_evt_en) != '0);
+    if (!rst_n) irq_q <= 1'b0;
+    else irq_q <= ((error_bits & irq_err_en) != '0) || ((event_bits & irq_evt_en) != '0);
   end
+
+  assign irq = rst_n && irq_q;
 
   // READ CHANNEL
   typedef enum logic [1:0] {
@@ -430,7 +437,7 @@ module tgl_regs
   logic [31:0]         status_value;
 
   assign s_axil_arready = rst_n && (read_state == READ_IDLE);
-  assign s_axil_rvalid = (read_state == READ_RESP);
+  assign s_axil_rvalid = rst_n && (read_state == READ_RESP);
 
   assign read_fetches = ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_DATA)
       || ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_STATE);

@@ -1,0 +1,239 @@
+// Tangelo-MIMO detector top level with flat ports.
+module tgl_top
+  import tgl_pkg::*;
+#(
+  parameter bit LR_EN = 1'b1,
+  parameter bit ITER_EN = 1'b1,
+  parameter int NUM_PRB_P = NUM_PRB,
+  parameter int JOB_DEPTH_P = JOB_DEPTH
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+
+  // REGISTERS
+  input  logic                  s_axil_awvalid,
+  output logic                  s_axil_awready,
+  input  logic [AXIL_AW-1:0]    s_axil_awaddr,
+  input  logic [2:0]            s_axil_awprot,
+  input  logic                  s_axil_wvalid,
+  output logic                  s_axil_wready,
+  input  logic [AXIL_DW-1:0]    s_axil_wdata,
+  input  logic [AXIL_DW/8-1:0]  s_axil_wstrb,
+  output logic                  s_axil_bvalid,
+  input  logic                  s_axil_bready,
+  output logic [1:0]            s_axil_bresp,
+  input  logic                  s_axil_arvalid,
+  output logic                  s_axil_arready,
+  input  logic [AXIL_AW-1:0]    s_axil_araddr,
+  input  logic [2:0]            s_axil_arprot,
+  output logic                  s_axil_rvalid,
+  input  logic                  s_axil_rready,
+  output logic [AXIL_DW-1:0]    s_axil_rdata,
+  output logic [1:0]            s_axil_rresp,
+
+  // CHANNEL MATRICES
+  input  logic                  s_ch_tvalid,
+  output logic                  s_ch_tready,
+  input  logic [AXIS_W-1:0]     s_ch_tdata,
+  input  logic                  s_ch_tlast,
+
+  // RESOURCE ELEMENTS
+  input  logic                  s_re_tvalid,
+  output logic                  s_re_tready,
+  input  logic [AXIS_W-1:0]     s_re_tdata,
+  input  logic                  s_re_tlast,
+
+  // A PRIORI LLRS
+  input  logic                  s_apr_tvalid,
+  output logic                  s_apr_tready,
+  input  logic [AXIS_W-1:0]     s_apr_tdata,
+  input  logic                  s_apr_tlast,
+
+  // LLRS
+  output logic                  m_llr_tvalid,
+  input  logic                  m_llr_tready,
+  output logic [AXIS_W-1:0]     m_llr_tdata,
+  output logic [AXIS_KEEP_W-1:0] m_llr_tkeep,
+  output logic                  m_llr_tlast,
+  output logic [TUSER_W-1:0]    m_llr_tuser,
+
+  output logic                  irq
+);
+
+  // BUILD OPTIONS
+  // The reduction units and the iterative pass are not part of this release, so those builds stop here.
+  if (LR_EN) begin : g_lr_missing
+    $error("tgl_top: LR_EN = 1 needs tgl_lll and tgl_bounds, which this release does not contain");
+  end
+  if (ITER_EN) begin : g_iter_missing
+    $error("tgl_top: ITER_EN = 1 needs tgl_iter, which this release does not contain");
+  end
+
+  localparam int JOB_CLIENTS = 3;
+  localparam int CLIENT_CH = 0;
+  localparam int CLIENT_RE = 1;
+  localparam int CLIENT_EGRESS = 2;
+
+  // UNIT CONNECTIONS
+  tgl_job_if    job[JOB_CLIENTS] ();
+  tgl_ctl_if    ctl ();
+  tgl_evt_if    evt ();
+  tgl_rb_if     rb ();
+  tgl_mat_if    mat ();
+  tgl_prep_if   prep ();
+  tgl_ctx_ch_if ctx_ch ();
+  tgl_ctx_re_if ctx_re ();
+  tgl_re_if     re ();
+  tgl_rot_ld_if rot_ld ();
+  tgl_kb_ld_if  kb_ld ();
+  tgl_llr_ld_if llr_ld ();
+  tgl_ctr_if    ctr ();
+  tgl_cand_if   cand ();
+  tgl_res_if    res ();
+  tgl_rel_if    rel ();
+  tgl_credit_if credit ();
+
+  // REGISTERS AND JOB TABLE
+  tgl_regs #(
+    .LR_EN      (LR_EN),
+    .ITER_EN    (ITER_EN),
+    .NUM_PRB_P  (NUM_PRB_P),
+    .JOB_DEPTH_P(JOB_DEPTH_P),
+    .JOB_CLIENTS(JOB_CLIENTS)
+  ) u_regs (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .irq           (irq),
+    .job           (job),
+    .ctl           (ctl),
+    .evt           (evt),
+    .rb            (rb)
+  );
+
+  // INGRESS
+  tgl_ingress #(
+    .NUM_PRB_P(NUM_PRB_P)
+  ) u_ingress (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_ch_tvalid (s_ch_tvalid),
+    .s_ch_tready (s_ch_tready),
+    .s_ch_tdata  (s_ch_tdata),
+    .s_ch_tlast  (s_ch_tlast),
+    .s_re_tvalid (s_re_tvalid),
+    .s_re_tready (s_re_tready),
+    .s_re_tdata  (s_re_tdata),
+    .s_re_tlast  (s_re_tlast),
+    .s_apr_tvalid(s_apr_tvalid),
+    .s_apr_tready(s_apr_tready),
+    .s_apr_tdata (s_apr_tdata),
+    .s_apr_tlast (s_apr_tlast),
+    .job_ch      (job[CLIENT_CH]),
+    .job_re      (job[CLIENT_RE]),
+    .mat         (mat),
+    .ctx_ch      (ctx_ch),
+    .ctx_re      (ctx_re),
+    .re          (re),
+    .credit      (credit),
+    .ctl         (ctl),
+    .evt         (evt)
+  );
+
+  // CONTEXT PREPARATION
+  // The QR array has no datapath reset port of its own, so a soft reset reaches it through its reset.
+  logic qrd_rst_n;
+
+  assign qrd_rst_n = rst_n && !ctl.dp_reset;
+
+  tgl_qrd u_qrd (
+    .clk  (clk),
+    .rst_n(qrd_rst_n),
+    .mat  (mat),
+    .prep (prep)
+  );
+
+  // CONTEXT STORE
+  tgl_ctx #(
+    .LR_EN  (int'(LR_EN)),
+    .NUM_PRB(NUM_PRB_P)
+  ) u_ctx (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctl   (ctl),
+    .prep  (prep),
+    .ch    (ctx_ch),
+    .re    (ctx_re),
+    .rot_ld(rot_ld),
+    .kb_ld (kb_ld),
+    .llr_ld(llr_ld),
+    .rel   (rel),
+    .rb    (rb),
+    .evt   (evt)
+  );
+
+  // DETECTION
+  tgl_rot u_rot (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctl   (ctl),
+    .re    (re),
+    .rot_ld(rot_ld),
+    .ctr   (ctr)
+  );
+
+  tgl_kbest u_kbest (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .ctl  (ctl),
+    .ctr  (ctr),
+    .ld   (kb_ld),
+    .cand (cand)
+  );
+
+  tgl_llr #(
+    .LR_EN(LR_EN)
+  ) u_llr (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctl   (ctl),
+    .cand  (cand),
+    .llr_ld(llr_ld),
+    .res   (res),
+    .rel   (rel)
+  );
+
+  // EGRESS
+  tgl_egress u_egress (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctl         (ctl),
+    .res         (res),
+    .credit      (credit),
+    .job         (job[CLIENT_EGRESS]),
+    .evt         (evt),
+    .m_llr_tvalid(m_llr_tvalid),
+    .m_llr_tready(m_llr_tready),
+    .m_llr_tdata (m_llr_tdata),
+    .m_llr_tkeep (m_llr_tkeep),
+    .m_llr_tlast (m_llr_tlast),
+    .m_llr_tuser (m_llr_tuser)
+  );
+
+endmodule
