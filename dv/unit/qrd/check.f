@@ -1,0 +1,1 @@
+rtl/tgl_qrd_check.sv

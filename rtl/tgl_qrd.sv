@@ -1,0 +1,419 @@
+// Sorted MMSE-extended QR decomposition on a folded systolic CORDIC array.
+module tgl_qrd
+  import tgl_pkg::*;
+  import tgl_qrd_sched_pkg::*;
+  import tgl_qrd_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          tgl_mat_if.sink    mat,
+          tgl_prep_if.source prep
+);
+
+  localparam int NUM_BEATS = 1 + 2 * MAX_LAYERS;
+  localparam int BEAT_W = $clog2(NUM_BEATS);
+  localparam int ROW_W = 4;
+  localparam int LAST_ROW = MAX_PORTS - 1;
+  localparam int H_SHIFT = CORDIC_FRAC - H_FRAC;
+  localparam int DISP_PART_W = DATA_W + 3;  // sum of two column terms
+  localparam int Q_START = MAX_LAYERS;
+
+  // PHASE
+  // Rows enter every PERIOD cycles at phase 0. The read and write phases name the residue of the
+  // cells that reach their state read and state write in this cycle.
+  logic [PHASE_W-1:0] phase;
+  logic [PHASE_W-1:0] phase_read;
+  logic [PHASE_W-1:0] phase_write;
+
+  function automatic logic [PHASE_W-1:0] phase_next(input logic [PHASE_W-1:0] value);
+    return (int'(value) == PERIOD - 1) ? '0 : value + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+      phase_read <= PHASE_W'(PERIOD - READ_STAGE);
+      phase_write <= PHASE_W'(2 * PERIOD - CELL_LATENCY);
+    end else begin
+      phase <= phase_next(phase);
+      phase_read <= phase_next(phase_read);
+      phase_write <= phase_next(phase_write);
+    end
+  end
+
+  // ROW ACCEPT
+  // A row is taken only in the cycle that lets it enter at the next phase 0, and the last row of a
+  // matrix waits until the previous context has left the output buffer.
+  logic [ROW_W-1:0] row_count;
+  logic out_busy;
+  logic accept;
+  logic drain_done;
+
+  assign mat.ready = rst_n && int'(phase) == ACCEPT_PHASE &&
+      (int'(row_count) != LAST_ROW || !out_busy);
+  assign accept = mat.valid && mat.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_count <= '0;
+      out_busy  <= 1'b0;
+    end else begin
+      if (accept) row_count <= row_count + 1'b1;
+      if (accept && int'(row_count) == LAST_ROW) out_busy <= 1'b1;
+      else if (drain_done) out_busy <= 1'b0;
+    end
+  end
+
+  // Rows are counted here. Their index and last flag are checked against the count, not used.
+  logic unused_row_tag;
+
+  assign unused_row_tag = mat.last ^ (^mat.row_index);
+
+  // ROW REGISTER
+  logic row_valid;
+  logic [ROW_W-1:0] row_index;
+  logic [MAX_LAYERS-1:0][2*DATA_W-1:0] row_h;
+  mat_hdr_t row_hdr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_valid <= 1'b0;
+    else row_valid <= accept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      row_index <= row_count;
+      row_h <= mat.row;
+      row_hdr <= mat.hdr;
+    end
+  end
+
+  // ARRAY INPUT
+  // Columns at or above the layer count are forced to zero, and the displacement term is summed
+  // over the used layers in two cycles. Column 24 is therefore loaded one cycle after the rest.
+  cword_t row_x[NUM_COLS];
+  logic signed [DISP_PART_W-1:0] disp_re_part[MAX_LAYERS/2];
+  logic signed [DISP_PART_W-1:0] disp_im_part[MAX_LAYERS/2];
+  token_t issue_token;
+  logic issue;
+
+  assign issue = int'(phase) == PERIOD - 1;
+
+  always_comb begin
+    issue_token.valid  = row_valid;
+    issue_token.first  = row_index == '0;
+    issue_token.last   = int'(row_index) == LAST_ROW;
+    issue_token.update = int'(row_index) < int'(row_hdr.ports);
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        if (col < int'(row_hdr.layers)) begin
+          row_x[col].re <= W'($signed(row_h[col][DATA_W-1:0])) <<< H_SHIFT;
+          row_x[col].im <= W'($signed(row_h[col][2*DATA_W-1:DATA_W])) <<< H_SHIFT;
+        end else begin
+          row_x[col] <= '0;
+        end
+      end
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        row_x[Q_START+port].re <= (port == int'(row_index)) ? W'(1 << CORDIC_FRAC) : '0;
+        row_x[Q_START+port].im <= '0;
+      end
+      for (int pair = 0; pair < MAX_LAYERS / 2; pair++) begin
+        disp_re_part[pair] <= disp_term(2 * pair, 1'b1) + disp_term(2 * pair + 1, 1'b1);
+        disp_im_part[pair] <= disp_term(2 * pair, 1'b0) + disp_term(2 * pair + 1, 1'b0);
+      end
+    end
+    if (int'(phase) == 0) begin
+      row_x[DISP_COL].re <= disp_sum(disp_re_part) <<< H_SHIFT;
+      row_x[DISP_COL].im <= disp_sum(disp_im_part) <<< H_SHIFT;
+    end
+  end
+
+  // Re h - Im h for the real part of the displacement input, Re h + Im h for the imaginary part
+  function automatic logic signed [DISP_PART_W-1:0] disp_term(input int col, input logic real_part);
+    logic signed [DISP_PART_W-1:0] h_re;
+    logic signed [DISP_PART_W-1:0] h_im;
+    h_re = DISP_PART_W'($signed(row_h[col][DATA_W-1:0]));
+    h_im = DISP_PART_W'($signed(row_h[col][2*DATA_W-1:DATA_W]));
+    if (col >= int'(row_hdr.layers)) return '0;
+    return real_part ? h_re - h_im : h_re + h_im;
+  endfunction
+
+  function automatic word_t disp_sum(input logic signed [DISP_PART_W-1:0] part[MAX_LAYERS/2]);
+    return (W'(part[0]) + W'(part[1])) + (W'(part[2]) + W'(part[3]));
+  endfunction
+
+  // TOKENS
+  // Position n holds the row issued n cycles ago.
+  token_t [TOKEN_DEPTH-1:0] token_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) token_pipe <= '0;
+    else token_pipe <= {token_pipe[TOKEN_DEPTH-2:0], issue ? issue_token : token_t'('0)};
+  end
+
+  // MATRIX PARAMETERS PER STAGE
+  // Each stage takes sigma and the layer count when the first row of a matrix reaches it, and keeps
+  // them for the sixteen rows that follow.
+  params_t params[NUM_STAGES];
+
+  always_ff @(posedge clk) begin
+    if (issue && row_valid && row_index == '0) begin
+      params[0].sigma  <= row_hdr.sigma;
+      params[0].layers <= row_hdr.layers;
+    end
+    for (int stage = 1; stage < NUM_STAGES; stage++) begin
+      if (token_pipe[STAGE_START[stage]].valid && token_pipe[STAGE_START[stage]].first)
+        params[stage] <= params[stage-1];
+    end
+  end
+
+  // ARRAY
+  logic [NUM_STAGES-1:0] negate;
+  logic [CORDIC_ITER-1:0] dir_first[NUM_STAGES];
+  logic [CORDIC_ITER-1:0] dir_second[NUM_STAGES];
+  logic lag_negate;
+  logic [CORDIC_ITER-1:0] lag_first;
+  logic [CORDIC_ITER-1:0] lag_second;
+  cword_t unit_x[NUM_UNITS];
+  logic [NUM_UNITS-1:0] unit_out_valid;
+  logic [STAGE_W-1:0] unit_out_stage[NUM_UNITS];
+  logic [COL_W-1:0] unit_out_col[NUM_UNITS];
+  cword_t unit_out_value[NUM_UNITS];
+  logic diag_out_valid;
+  logic [STAGE_W-1:0] diag_out_stage;
+  word_t diag_out_value;
+
+  tgl_qrd_boundary u_boundary (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .token_pipe(token_pipe),
+      .row_x     (row_x[0]),
+      .unit_x    (unit_x),
+      .params    (params),
+      .negate    (negate),
+      .dir_first (dir_first),
+      .dir_second(dir_second),
+      .lag_negate(lag_negate),
+      .lag_first (lag_first),
+      .lag_second(lag_second),
+      .out_valid (diag_out_valid),
+      .out_stage (diag_out_stage),
+      .out_value (diag_out_value)
+  );
+
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
+    tgl_qrd_unit #(
+        .UNIT(unit)
+    ) u_unit (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .phase      (phase),
+        .phase_read (phase_read),
+        .phase_write(phase_write),
+        .token_pipe (token_pipe),
+        .row_x      (row_x),
+        .unit_x     (unit_x),
+        .negate     (negate),
+        .dir_first  (dir_first),
+        .dir_second (dir_second),
+        .lag_negate (lag_negate),
+        .lag_first  (lag_first),
+        .lag_second (lag_second),
+        .params     (params),
+        .x_out      (unit_x[unit]),
+        .out_valid  (unit_out_valid[unit]),
+        .out_stage  (unit_out_stage[unit]),
+        .out_col    (unit_out_col[unit]),
+        .out_value  (unit_out_value[unit])
+    );
+  end
+
+  // OUTPUT FORMATS
+  function automatic logic [DATA_W-1:0] round_sat(input word_t value, input int shift);
+    logic signed [W:0] rounded;
+    rounded = (shift == 0) ? (W + 1)'(value) : ((W + 1)'(value) + ((W + 1)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (W + 1)'((1 << (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    if (rounded < -(W + 1)'(1 << (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
+    return rounded[DATA_W-1:0];
+  endfunction
+
+  // R, Q1^H and displacement words of one complex state value
+  function automatic logic [2*DATA_W-1:0] out_word(input cword_t value,
+                                                   input logic [COL_W-1:0] col);
+    if (int'(col) < Q_START) begin
+      return {round_sat(value.im, CORDIC_FRAC - R_FRAC), round_sat(value.re, CORDIC_FRAC - R_FRAC)};
+    end
+    if (int'(col) == DISP_COL) begin
+      return {
+        round_sat(value.im, CORDIC_FRAC - DISP_FRAC), round_sat(value.re, CORDIC_FRAC - DISP_FRAC)
+      };
+    end
+    return {round_sat(value.im, 0), round_sat(value.re, 0)};
+  endfunction
+
+  logic [NUM_UNITS-1:0] conv_valid;
+  logic [STAGE_W-1:0] conv_stage[NUM_UNITS];
+  logic [COL_W-1:0] conv_col[NUM_UNITS];
+  logic [2*DATA_W-1:0] conv_value[NUM_UNITS];
+  logic diag_conv_valid;
+  logic [STAGE_W-1:0] diag_conv_stage;
+  logic [DATA_W-1:0] diag_conv_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      conv_valid <= '0;
+      diag_conv_valid <= 1'b0;
+    end else begin
+      conv_valid <= unit_out_valid;
+      diag_conv_valid <= diag_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      conv_stage[unit] <= unit_out_stage[unit];
+      conv_col[unit]   <= unit_out_col[unit];
+      conv_value[unit] <= out_word(unit_out_value[unit], unit_out_col[unit]);
+    end
+    diag_conv_stage <= diag_out_stage;
+    diag_conv_value <= round_sat(diag_out_value, CORDIC_FRAC - R_FRAC);
+  end
+
+  // OUTPUT BUFFER
+  // Every entry has one owning unit, so its write needs no arbitration.
+  logic [2*DATA_W-1:0] out_r[MAX_LAYERS][MAX_LAYERS];
+  logic [2*DATA_W-1:0] out_q[MAX_LAYERS][MAX_PORTS];
+  logic [2*DATA_W-1:0] out_disp[MAX_LAYERS];
+  logic [DATA_W-1:0] out_diag[MAX_LAYERS];
+  logic [RECIP_W-1:0] out_recip[MAX_LAYERS];
+
+  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_out_stage
+    for (genvar col = stage + 1; col < NUM_COLS; col++) begin : g_out_col
+      logic write;
+
+      assign write = conv_valid[CELL_UNIT[stage][col]] &&
+          int'(conv_stage[CELL_UNIT[stage][col]]) == stage &&
+          int'(conv_col[CELL_UNIT[stage][col]]) == col;
+
+      if (col < Q_START) begin : g_r
+        always_ff @(posedge clk) begin
+          if (write) out_r[stage][col] <= conv_value[CELL_UNIT[stage][col]];
+        end
+      end else if (col == DISP_COL) begin : g_disp
+        always_ff @(posedge clk) begin
+          if (write) out_disp[stage] <= conv_value[CELL_UNIT[stage][col]];
+        end
+      end else begin : g_q
+        always_ff @(posedge clk) begin
+          if (write) out_q[stage][col-Q_START] <= conv_value[CELL_UNIT[stage][col]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (diag_conv_valid) out_diag[diag_conv_stage] <= diag_conv_value;
+  end
+
+  // RECIPROCALS
+  logic recip_valid;
+  logic [RECIP_W-1:0] recip_value;
+  logic [STAGE_W-1:0] recip_count;
+
+  tgl_nr_recip #(
+      .IN_W(DATA_W),
+      .FI  (R_FRAC),
+      .FO  (RECIP_FRAC),
+      .WO  (RECIP_W)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (diag_conv_valid),
+      .in_value (diag_conv_value),
+      .out_valid(recip_valid),
+      .out_value(recip_value)
+  );
+
+  // Diagonals leave stage by stage, so the reciprocals arrive in row order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) recip_count <= '0;
+    else if (recip_valid) recip_count <= recip_count + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) out_recip[recip_count] <= recip_value;
+  end
+
+  // OUTPUT HEADER
+  mat_hdr_t out_hdr;
+
+  always_ff @(posedge clk) begin
+    if (row_valid && int'(row_index) == LAST_ROW) out_hdr <= row_hdr;
+  end
+
+  // DRAIN
+  logic [BEAT_W-1:0] beat;
+  logic prep_valid;
+  logic drain_start;
+
+  assign drain_start = recip_valid && int'(recip_count) == MAX_LAYERS - 1;
+  assign drain_done  = prep_valid && prep.ready && int'(beat) == NUM_BEATS - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_valid <= 1'b0;
+      beat <= '0;
+    end else if (drain_start) begin
+      prep_valid <= 1'b1;
+      beat <= '0;
+    end else if (prep_valid && prep.ready) begin
+      if (int'(beat) == NUM_BEATS - 1) prep_valid <= 1'b0;
+      beat <= beat + 1'b1;
+    end
+  end
+
+  // BEAT CONTENTS
+  logic [PREP_W-1:0] beat_data;
+  prep_kind_e beat_kind;
+  logic [3:0] beat_index;
+
+  always_comb begin
+    beat_data = '0;
+    if (beat == '0) begin
+      beat_kind  = PREP_DIAG;
+      beat_index = '0;
+      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+        beat_data[2*DATA_W*layer+:2*DATA_W] = out_disp[layer];
+        beat_data[MAX_LEVELS*DATA_W+RECIP_W*layer+:RECIP_W] = out_recip[layer];
+      end
+    end else if (int'(beat) <= MAX_LAYERS) begin
+      beat_kind  = PREP_RCOL;
+      beat_index = 4'(beat - 1'b1);
+      for (int col = 0; col < MAX_LAYERS; col++) begin
+        if (col == int'(beat_index)) begin
+          for (int row = 0; row < col; row++) beat_data[2*DATA_W*row+:2*DATA_W] = out_r[row][col];
+          beat_data[2*DATA_W*col+:2*DATA_W] = {{DATA_W{1'b0}}, out_diag[col]};
+        end
+      end
+    end else begin
+      beat_kind  = PREP_QROW;
+      beat_index = 4'(beat - BEAT_W'(MAX_LAYERS + 1));
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        beat_data[2*DATA_W*port+:2*DATA_W] = out_q[beat_index[2:0]][port];
+      end
+    end
+  end
+
+  assign prep.valid = prep_valid;
+  assign prep.last = int'(beat) == NUM_BEATS - 1;
+  assign prep.kind = beat_kind;
+  assign prep.index = beat_index;
+  assign prep.hdr = out_hdr;
+  assign prep.status = '0;
+  assign prep.data = beat_data;
+
+endmodule

@@ -1,0 +1,416 @@
+// Cell unit of the QR array, one complex and two real rotations per cycle on a shared schedule.
+module tgl_qrd_unit
+  import tgl_pkg::*;
+  import tgl_qrd_sched_pkg::*;
+  import tgl_qrd_pkg::*;
+#(
+    parameter int UNIT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PHASE_W-1:0] phase,  // residue of cells starting now
+    input logic [PHASE_W-1:0] phase_read,  // residue of the state read now
+    input logic [PHASE_W-1:0] phase_write,  // residue of the state written now
+    input token_t [TOKEN_DEPTH-1:0] token_pipe,
+    input cword_t row_x[NUM_COLS],
+    input cword_t unit_x[NUM_UNITS],
+    input logic [NUM_STAGES-1:0] negate,
+    input logic [CORDIC_ITER-1:0] dir_first[NUM_STAGES],
+    input logic [CORDIC_ITER-1:0] dir_second[NUM_STAGES],
+    input logic lag_negate,  // boundary outputs of the last cycle
+    input logic [CORDIC_ITER-1:0] lag_first,
+    input logic [CORDIC_ITER-1:0] lag_second,
+    input params_t params[NUM_STAGES],
+    output cword_t x_out,
+    output logic out_valid,
+    output logic [STAGE_W-1:0] out_stage,
+    output logic [COL_W-1:0] out_col,
+    output cword_t out_value
+);
+
+  typedef int residue_map_t[PHASE_SLOTS];
+
+  // token position one cycle before each slot starts
+  function automatic residue_map_t token_positions();
+    residue_map_t positions;
+    for (int residue = 0; residue < PHASE_SLOTS; residue++) begin
+      positions[residue] = (UNIT_TAP[UNIT][residue] > 0) ? UNIT_TAP[UNIT][residue] - 1 : 0;
+    end
+    return positions;
+  endfunction
+
+  function automatic logic [PHASE_SLOTS-1:0] lag1_slots();
+    logic [PHASE_SLOTS-1:0] slots;
+    for (int residue = 0; residue < PHASE_SLOTS; residue++) begin
+      slots[residue] = SLOT[UNIT][residue].valid &&
+          UNIT_TAP[UNIT][residue] == STAGE_START[SLOT[UNIT][residue].stage] + 1;
+    end
+    return slots;
+  endfunction
+
+  localparam residue_map_t TOKEN_POSITION = token_positions();
+  localparam logic [PHASE_SLOTS-1:0] LAG1_SLOT = lag1_slots();
+
+  // sigma (1 + j) in the displacement column of a used layer, zero elsewhere
+  function automatic cword_t initial_state(input logic [STAGE_W-1:0] stage,
+                                           input logic [COL_W-1:0] col);
+    cword_t value;
+    value = '0;
+    if (int'(col) == DISP_COL && int'(stage) < int'(params[stage].layers)) begin
+      value.re = W'(params[stage].sigma);
+      value.im = W'(params[stage].sigma);
+    end
+    return value;
+  endfunction
+
+  // NEXT SLOT
+  // Slot lookups are made one cycle ahead and registered, to keep the tables out of the datapath.
+  logic [PHASE_W-1:0] phase_ahead;
+  slot_t slot_ahead;
+  slot_t slot;
+  logic slot_lag1;
+  token_t slot_token;
+  logic [$clog2(NUM_UNITS)-1:0] slot_source;
+  logic pre_negate;
+  logic [1:0] pre_dir[CELL_LATENCY];
+  token_t token_ahead;
+
+  assign phase_ahead = (int'(phase) == PERIOD - 1) ? '0 : phase + 1'b1;
+  assign slot_ahead  = SLOT[UNIT][phase_ahead];
+
+  always_comb begin
+    token_ahead = '0;
+    for (int residue = 0; residue < PERIOD; residue++) begin
+      if (int'(phase_ahead) == residue) token_ahead = token_pipe[TOKEN_POSITION[residue]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot <= '0;
+      slot_token <= '0;
+    end else begin
+      slot <= slot_ahead;
+      slot_token <= token_ahead;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_lag1   <= LAG1_SLOT[phase_ahead];
+    slot_source <= $clog2(NUM_UNITS)'(UNIT_SOURCE[UNIT][phase_ahead]);
+  end
+
+  // CELL START
+  op_tag_t op_tag[CELL_LATENCY];
+  op_tag_t stage_tag[CELL_LATENCY];
+  cword_t start_x;
+  logic start_negate;
+
+  always_comb begin
+    op_tag[0].busy = slot.valid;
+    op_tag[0].lag1 = slot_lag1;
+    op_tag[0].token = slot_token;
+    op_tag[0].token.valid = slot.valid && slot_token.valid;
+    op_tag[0].stage = slot.stage;
+    op_tag[0].col = slot.col;
+    for (int position = 1; position < CELL_LATENCY; position++) begin
+      op_tag[position] = stage_tag[position-1];
+    end
+  end
+
+  always_comb begin
+    start_x = '0;
+    for (int col = 0; col < NUM_COLS; col++) begin
+      if (slot.stage == '0 && int'(slot.col) == col) start_x = row_x[col];
+    end
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (slot.stage != '0 && int'(slot_source) == unit) start_x = unit_x[unit];
+    end
+    start_negate = slot_lag1 ? lag_negate : pre_negate;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int position = 0; position < CELL_LATENCY; position++) stage_tag[position] <= '0;
+    end else begin
+      for (int position = 0; position < CELL_LATENCY; position++) begin
+        stage_tag[position] <= op_tag[position];
+      end
+    end
+  end
+
+  // DIRECTIONS
+  // A cell one cycle behind its boundary takes the directions the boundary produced in the last
+  // cycle. Every other cell picks them from the row registers one stage early, which keeps the
+  // row select out of the adder paths.
+  logic [1:0] dir_use[CELL_LATENCY];
+
+  always_ff @(posedge clk) begin
+    pre_negate <= negate[slot_ahead.stage];
+    pre_dir[0] <= position_dirs(dir_first[slot_ahead.stage], 0);
+    for (int position = 1; position < CELL_LATENCY; position++) begin
+      if (position <= COMP_POSITION)
+        pre_dir[position] <= position_dirs(dir_first[op_tag[position-1].stage], position);
+      else pre_dir[position] <= position_dirs(dir_second[op_tag[position-1].stage], position);
+    end
+  end
+
+  always_comb begin
+    for (int position = 0; position < CELL_LATENCY; position++) begin
+      if (!op_tag[position].lag1) dir_use[position] = pre_dir[position];
+      else if (position <= COMP_POSITION) dir_use[position] = position_dirs(lag_first, position);
+      else dir_use[position] = position_dirs(lag_second, position);
+    end
+  end
+
+  // FIRST ENGINE
+  word_t first_x[FIRST_STAGES-1];
+  word_t first_y[FIRST_STAGES-1];
+  logic [0:0] unused_dir_start;
+  logic [1:0] unused_dir_first[FIRST_STAGES-2];
+  logic [1:0] unused_dir_re[SECOND_STAGES-1];
+  logic [1:0] unused_dir_im[SECOND_STAGES-1];
+
+  tgl_cordic_stage #(
+      .W(W),
+      .FIRST(0),
+      .COUNT(1),
+      .VECTORING(1'b0),
+      .NEGATE(1'b1)
+  ) u_first_0 (
+      .clk    (clk),
+      .x_in   (start_x.re),
+      .y_in   (start_x.im),
+      .negate (start_negate),
+      .dir_in (dir_use[0][0]),
+      .dir_out(unused_dir_start),
+      .x_out  (first_x[0]),
+      .y_out  (first_y[0])
+  );
+
+  for (genvar stage = 1; stage < FIRST_STAGES - 1; stage++) begin : g_first
+    tgl_cordic_stage #(
+        .W(W),
+        .FIRST(2 * stage - 1),
+        .COUNT(2),
+        .VECTORING(1'b0),
+        .NEGATE(1'b0)
+    ) u_stage (
+        .clk    (clk),
+        .x_in   (first_x[stage-1]),
+        .y_in   (first_y[stage-1]),
+        .negate (1'b0),
+        .dir_in (dir_use[stage]),
+        .dir_out(unused_dir_first[stage-1]),
+        .x_out  (first_x[stage]),
+        .y_out  (first_y[stage])
+    );
+  end
+
+  // STATE READ
+  cword_t state[PERIOD];
+  cword_t state_read;
+
+  cword_t state_stored;
+
+  always_comb begin
+    state_stored = '0;
+    for (int residue = 0; residue < PERIOD; residue++) begin
+      if (int'(phase_read) == residue) state_stored = state[residue];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_tag[READ_STAGE].token.first)
+      state_read <= initial_state(op_tag[READ_STAGE].stage, op_tag[READ_STAGE].col);
+    else state_read <= state_stored;
+  end
+
+  // COMPENSATION AND ITERATION 0 OF THE REAL ROTATIONS
+  logic [1:0][W-1:0] start_re;
+  logic [1:0][W-1:0] start_im;
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b1)
+  ) u_comp_re (
+      .clk      (clk),
+      .base     (first_x[FIRST_STAGES-2]),
+      .other    (first_y[FIRST_STAGES-2]),
+      .subtract (dir_use[COMP_POSITION][0]),
+      .addend   (state_read.re),
+      .out_value(start_re)
+  );
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b1)
+  ) u_comp_im (
+      .clk      (clk),
+      .base     (first_y[FIRST_STAGES-2]),
+      .other    (first_x[FIRST_STAGES-2]),
+      .subtract (!dir_use[COMP_POSITION][0]),
+      .addend   (state_read.im),
+      .out_value(start_im)
+  );
+
+  // SECOND ENGINES
+  word_t re_x[SECOND_STAGES-1];
+  word_t re_y[SECOND_STAGES-1];
+  word_t im_x[SECOND_STAGES-1];
+  word_t im_y[SECOND_STAGES-1];
+  word_t re_in_x[SECOND_STAGES-1];
+  word_t re_in_y[SECOND_STAGES-1];
+  word_t im_in_x[SECOND_STAGES-1];
+  word_t im_in_y[SECOND_STAGES-1];
+
+  for (genvar stage = 0; stage < SECOND_STAGES - 1; stage++) begin : g_second
+    if (stage == 0) begin : g_head
+      assign re_in_x[stage] = start_re[0];
+      assign re_in_y[stage] = start_re[1];
+      assign im_in_x[stage] = start_im[0];
+      assign im_in_y[stage] = start_im[1];
+    end else begin : g_body
+      assign re_in_x[stage] = re_x[stage-1];
+      assign re_in_y[stage] = re_y[stage-1];
+      assign im_in_x[stage] = im_x[stage-1];
+      assign im_in_y[stage] = im_y[stage-1];
+    end
+
+    tgl_cordic_stage #(
+        .W(W),
+        .FIRST(2 * stage + 1),
+        .COUNT(2),
+        .VECTORING(1'b0),
+        .NEGATE(1'b0)
+    ) u_re (
+        .clk    (clk),
+        .x_in   (re_in_x[stage]),
+        .y_in   (re_in_y[stage]),
+        .negate (1'b0),
+        .dir_in (dir_use[FIRST_STAGES+stage]),
+        .dir_out(unused_dir_re[stage]),
+        .x_out  (re_x[stage]),
+        .y_out  (re_y[stage])
+    );
+
+    tgl_cordic_stage #(
+        .W(W),
+        .FIRST(2 * stage + 1),
+        .COUNT(2),
+        .VECTORING(1'b0),
+        .NEGATE(1'b0)
+    ) u_im (
+        .clk    (clk),
+        .x_in   (im_in_x[stage]),
+        .y_in   (im_in_y[stage]),
+        .negate (1'b0),
+        .dir_in (dir_use[FIRST_STAGES+stage]),
+        .dir_out(unused_dir_im[stage]),
+        .x_out  (im_x[stage]),
+        .y_out  (im_y[stage])
+    );
+  end
+
+  // FINAL COMPENSATION
+  logic   second_dir_last;
+  cword_t state_new;
+
+  assign second_dir_last = dir_use[CELL_LATENCY-1][0];
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b0)
+  ) u_state_re (
+      .clk      (clk),
+      .base     (re_x[SECOND_STAGES-2]),
+      .other    (re_y[SECOND_STAGES-2]),
+      .subtract (second_dir_last),
+      .addend   ('0),
+      .out_value(state_new.re)
+  );
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b0)
+  ) u_state_im (
+      .clk      (clk),
+      .base     (im_x[SECOND_STAGES-2]),
+      .other    (im_y[SECOND_STAGES-2]),
+      .subtract (second_dir_last),
+      .addend   ('0),
+      .out_value(state_new.im)
+  );
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b0)
+  ) u_x_re (
+      .clk      (clk),
+      .base     (re_y[SECOND_STAGES-2]),
+      .other    (re_x[SECOND_STAGES-2]),
+      .subtract (!second_dir_last),
+      .addend   ('0),
+      .out_value(x_out.re)
+  );
+
+  tgl_gain_comp #(
+      .W(W),
+      .ITER(CORDIC_ITER - 1),
+      .FOLD_ITER(1'b1),
+      .ADDEND(1'b0)
+  ) u_x_im (
+      .clk      (clk),
+      .base     (im_y[SECOND_STAGES-2]),
+      .other    (im_x[SECOND_STAGES-2]),
+      .subtract (!second_dir_last),
+      .addend   ('0),
+      .out_value(x_out.im)
+  );
+
+  // STATE WRITE
+  token_t done_token;
+  logic [STAGE_W-1:0] done_stage;
+  logic [COL_W-1:0] done_col;
+
+  assign done_token = stage_tag[CELL_LATENCY-1].token;
+  assign done_stage = stage_tag[CELL_LATENCY-1].stage;
+  assign done_col   = stage_tag[CELL_LATENCY-1].col;
+
+  always_ff @(posedge clk) begin
+    for (int residue = 0; residue < PERIOD; residue++) begin
+      if (int'(phase_write) == residue && done_token.valid) begin
+        if (done_token.update) state[residue] <= state_new;
+        else if (done_token.first) state[residue] <= initial_state(done_stage, done_col);
+      end
+    end
+  end
+
+  // FINAL VALUES
+  // A held last row leaves with the state it read, an updating one with the rotated state.
+  always_comb begin
+    if (done_token.valid && done_token.last && done_token.update) begin
+      out_valid = 1'b1;
+      out_stage = done_stage;
+      out_col   = done_col;
+      out_value = state_new;
+    end else begin
+      out_valid = op_tag[COMP_POSITION].token.valid && op_tag[COMP_POSITION].token.last &&
+          !op_tag[COMP_POSITION].token.update;
+      out_stage = op_tag[COMP_POSITION].stage;
+      out_col = op_tag[COMP_POSITION].col;
+      out_value = state_read;
+    end
+  end
+
+endmodule
