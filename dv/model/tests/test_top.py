@@ -1,0 +1,98 @@
+import glob
+import json
+import os
+
+import pytest
+
+from tgl_model.top import run_case
+
+CASES = sorted(glob.glob(os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "*.json")))
+
+
+def read(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def job(**fields):
+    base = {"tag": 5, "first_prb": 0, "prb_count": 2, "symbols": 1, "layers": 2, "ports": 4,
+            "modulation": "16QAM", "k": 4, "bank": 0, "snr_db": 40}
+    base.update(fields)
+    return base
+
+
+def test_clean_job_framing(tmp_path):
+    summary = run_case({"name": "clean", "seed": 3, "jobs": [job(), job(tag=6, layers=8, ports=16,
+                                                                      modulation="64QAM", bank=1)]}, tmp_path)
+    s_ch = read(tmp_path / "s_ch.txt")
+    s_re = read(tmp_path / "s_re.txt")
+    m_llr = read(tmp_path / "m_llr.txt")
+    assert len(s_ch) == 4 * 17
+    assert [int(line[2]) for line in s_ch] == ([0] * 16 + [1]) * 4
+    assert len(s_re) == 2 * 2 * 24
+    assert [int(line[2]) for line in s_re].count(1) == 2
+    assert len(m_llr) == 24 + 2 * 24
+    assert [line[3] for line in m_llr[:24]] == ["000000ff"] * 24
+    assert [line[3] for line in m_llr[24:]] == ["ffffffff", "0000ffff"] * 24
+    assert [int(line[4]) for line in m_llr].count(1) == 2
+    assert int(m_llr[23][4]) == 1 and int(m_llr[-1][4]) == 1
+    assert {line[5] for line in m_llr[:24]} == {"005"} and {line[5] for line in m_llr[24:]} == {"006"}
+    assert [entry["bit_errors"] for entry in summary["jobs"]] == [0, 0]
+
+
+def test_early_tlast_erases_the_rest(tmp_path):
+    run_case({"name": "early", "seed": 4,
+              "jobs": [job(s_re_framing={"kind": "early", "res": 10, "split": True})]}, tmp_path)
+    s_re = read(tmp_path / "s_re.txt")
+    m_llr = read(tmp_path / "m_llr.txt")
+    assert len(s_re) == 21 and int(s_re[-1][2]) == 1
+    assert len(m_llr) == 24
+    for index, line in enumerate(m_llr):
+        erased = index >= 10
+        assert (int(line[2], 16) == 0) == erased or not erased
+        assert line[5] == ("105" if erased else "005")
+    assert int(m_llr[-1][4]) == 1
+
+
+def test_late_tlast_flags_last_beat(tmp_path):
+    run_case({"name": "late", "seed": 4, "jobs": [job(s_re_framing={"kind": "late", "extra": 3})]}, tmp_path)
+    s_re = read(tmp_path / "s_re.txt")
+    m_llr = read(tmp_path / "m_llr.txt")
+    assert len(s_re) == 48 + 3 and [int(line[2]) for line in s_re].count(1) == 1
+    assert [line[5] for line in m_llr] == ["005"] * 23 + ["105"]
+    host = open(tmp_path / "host.txt").read()
+    assert "R 010 00000010 ffffffff" in host
+
+
+def test_matrix_framing_flags_its_prb(tmp_path):
+    run_case({"name": "ch", "seed": 4, "jobs": [job(symbols=2, s_ch_framing=[
+        {"prb_index": 1, "kind": "early", "beats": 5}])]}, tmp_path)
+    s_ch = read(tmp_path / "s_ch.txt")
+    m_llr = read(tmp_path / "m_llr.txt")
+    assert len(s_ch) == 17 + 5
+    flags = [line[5] == "105" for line in m_llr]
+    expected = ([False] * 12 + [True] * 12) * 2
+    expected[-1] = True
+    assert flags == expected
+
+
+def test_invalid_descriptor_is_not_streamed(tmp_path):
+    run_case({"name": "bad", "seed": 4, "jobs": [job(layers=5, ports=4)]}, tmp_path)
+    assert read(tmp_path / "s_re.txt") == [] and read(tmp_path / "m_llr.txt") == []
+    assert "R 010 00000001 ffffffff" in open(tmp_path / "host.txt").read()
+
+
+@pytest.mark.parametrize("path", CASES, ids=[os.path.basename(p) for p in CASES])
+def test_project_cases_run(path, tmp_path):
+    with open(path) as handle:
+        case = json.load(handle)
+    summary = run_case(case, tmp_path)
+    assert os.path.getsize(tmp_path / "host.txt") > 0
+    jobs = summary["jobs"]
+    name = case["name"]
+    if name == "shared_bit":
+        assert all(entry["no_opposite_bits"] > 0 for entry in jobs)
+    if name == "center_outside":
+        assert all(entry["centers_outside"] > 0 for entry in jobs)
+    if name == "single_layer_qpsk":
+        assert any(entry["short_lists"] > 0 for entry in jobs)

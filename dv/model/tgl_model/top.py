@@ -1,0 +1,382 @@
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import channel
+from .constants import bits_per_symbol, parse_modulation
+from .context import bounds
+from .detector import prepare_batch, to_nr_order
+from .kbest import kbest
+from .llr import candidate_bits, llr
+from .pack import complex_word, hex_word, pack_words
+from .rotation import rotate
+
+# REGISTER MAP
+ADDR = {"ID": 0x000, "BUILD": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "ERROR": 0x010, "EVENT": 0x014,
+        "IRQ_ERR_EN": 0x018, "IRQ_EVT_EN": 0x01C, "JOB_PRB": 0x020, "JOB_CFG": 0x024, "JOB_LLL": 0x028,
+        "JOB_WIN": 0x02C, "JOB_TAG": 0x030, "JOB_PUSH": 0x034, "JOB_LAST": 0x038, "CNT_RE_IN": 0x040,
+        "CNT_RE_OUT": 0x044, "CNT_MATRIX": 0x048, "CNT_JOB_DONE": 0x04C, "CNT_LLL_CAP": 0x050,
+        "CTX_ADDR": 0x060, "CTX_DATA": 0x064, "CTX_STATE": 0x068}
+ID_VALUE = 0x54474C4D
+ERROR_BITS = {"DESC_INVALID": 0, "TABLE_FULL": 1, "PUSH_BLOCKED": 2, "RE_EARLY_LAST": 3, "RE_LATE_LAST": 4,
+              "CH_EARLY_LAST": 5, "CH_LATE_LAST": 6, "APR_EARLY_LAST": 7, "APR_LATE_LAST": 8}
+NUM_PRB = 273
+BEAT_BYTES = 32
+
+
+# JOB DESCRIPTOR
+
+JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
+            "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
+            "s_re_framing", "s_ch_framing"}
+CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure"}
+
+
+def job_defaults(job):
+    unknown = set(job) - JOB_KEYS
+    if unknown:
+        raise ValueError("unknown job keys: {}".format(", ".join(sorted(unknown))))
+    out = {"tag": 0, "first_prb": 0, "prb_count": 1, "symbols": 1, "layers": 1, "ports": 1,
+           "modulation": "QPSK", "k": 1, "bank": 0, "pass": 0, "swap_cap": 16, "window_base": 0,
+           "snr_db": 20.0, "channel": "rayleigh", "gain": 1.0}
+    out.update(job)
+    out["modulation"] = parse_modulation(out["modulation"])
+    return out
+
+
+def descriptor_valid(job):
+    res = job["prb_count"] * 12 * job["symbols"]
+    checks = [job["prb_count"] != 0, job["first_prb"] + job["prb_count"] <= NUM_PRB,
+              1 <= job["symbols"] <= 14, 1 <= job["layers"] <= 8, 1 <= job["ports"] <= 16,
+              job["layers"] <= job["ports"], 1 <= job["k"] <= 8, job["pass"] in (0, 1, 2)]
+    if job["pass"] in (1, 2):
+        checks.append(job["window_base"] + res <= 2048)
+    return all(checks)
+
+
+def descriptor_writes(job):
+    prb = (job["first_prb"] & 0x1FF) | ((job["prb_count"] & 0x1FF) << 16)
+    cfg = ((job["layers"] & 0xF) | ((job["ports"] & 0x1F) << 4) | ((job["modulation"] & 3) << 12)
+           | ((job["k"] & 0xF) << 16) | ((job["pass"] & 3) << 20) | ((job["bank"] & 1) << 24)
+           | ((job["symbols"] & 0xF) << 28))
+    return [("JOB_PRB", prb), ("JOB_CFG", cfg), ("JOB_LLL", job["swap_cap"] & 0xFF),
+            ("JOB_WIN", job["window_base"] & 0x7FF), ("JOB_TAG", job["tag"] & 0xFF), ("JOB_PUSH", 1)]
+
+
+# CHANNELS AND SAMPLES
+
+def draw_channels(rng, job):
+    """Float channels (PRBs, ports, layers) and the float noise variance of a job."""
+    count, ports, layers = job["prb_count"], job["ports"], job["layers"]
+    h = channel.rayleigh(rng, ports, layers, count=count, gain=job["gain"])
+    kind = job["channel"]
+    if kind == "equal_columns" and layers >= 2:
+        h[:, :, 1] = h[:, :, 0]
+    elif kind == "identity":
+        h[:] = 0
+        for j in range(layers):
+            h[:, j, j] = job["gain"]
+    if "sigma2" in job:
+        sigma2 = float(job["sigma2"])
+    else:
+        sigma2 = float(job["gain"] ** 2 * 10 ** (-job["snr_db"] / 10.0))
+    return h, sigma2
+
+
+def junk(rng, shape):
+    return rng.integers(-32768, 32768, size=shape, dtype=np.int64)
+
+
+class Stream:
+    def __init__(self, rng, gap_percent=0, max_gap=4):
+        self.rng = rng
+        self.gap_percent = gap_percent
+        self.max_gap = max_gap
+        self.lines = []
+
+    def beat(self, phase, last, data):
+        gap = 0
+        if self.gap_percent and self.rng.random() * 100 < self.gap_percent:
+            gap = int(self.rng.integers(1, self.max_gap + 1))
+        self.lines.append("{} {} {} {}".format(phase, gap, int(bool(last)), hex_word(data, 256)))
+
+
+def matrix_beats(stream, phase, rng, sigma2_code, h_re, h_im, ports, layers, framing):
+    """Beats of one matrix, returns the number of port rows the block receives."""
+    header = (sigma2_code & 0xFFFF) | (int(rng.integers(0, 1 << 62)) << 16)
+    rows_re = junk(rng, (16, 8))
+    rows_im = junk(rng, (16, 8))
+    rows_re[:ports, :layers] = h_re[:ports, :layers]
+    rows_im[:ports, :layers] = h_im[:ports, :layers]
+    beats = [header] + [pack_words([complex_word(rows_re[k][j], rows_im[k][j]) for j in range(8)], 32)
+                        for k in range(16)]
+
+    kind = framing.get("kind") if framing else None
+    if kind == "early":
+        count = framing["beats"]
+        for index in range(count):
+            stream.beat(phase, index == count - 1, beats[index])
+        return max(count - 1, 0)
+    for index, data in enumerate(beats):
+        stream.beat(phase, index == 16 and kind != "late", data)
+    if kind == "late":
+        extra = framing.get("extra", 2)
+        for index in range(extra):
+            stream.beat(phase, index == extra - 1, int(rng.integers(0, 1 << 62)) << 100)
+    return 16
+
+
+# ONE JOB
+
+def run_job(rng, job, phase, s_ch, s_re):
+    """Stimulus beats of a job and its expected output REs."""
+    layers, ports, modulation = job["layers"], job["ports"], job["modulation"]
+    h, sigma2 = draw_channels(rng, job)
+    sigma2_code = channel.quantize_sigma2(sigma2)
+    sigma2_codes = [sigma2_code] * job["prb_count"]
+    if job.get("sigma2_spread"):
+        sigma2_codes = [channel.quantize_sigma2(sigma2 * 10 ** rng.uniform(-1, 1)) for _ in sigma2_codes]
+    channels = [channel.pad_channel(*channel.quantize(h[p])) for p in range(job["prb_count"])]
+
+    # s_ch
+    ch_framing = {item["prb_index"]: item for item in job.get("s_ch_framing", [])}
+    ch_error = set()
+    used = []
+    for p, (h_re, h_im) in enumerate(channels):
+        framing = ch_framing.get(p)
+        received = matrix_beats(s_ch, phase, rng, sigma2_codes[p], h_re, h_im, ports, layers, framing)
+        if framing:
+            ch_error.add(p)
+        h_re = h_re.copy()
+        h_im = h_im.copy()
+        h_re[received:, :] = 0
+        h_im[received:, :] = 0
+        used.append((h_re, h_im))
+    contexts = prepare_batch(used, sigma2_codes, layers, ports)
+
+    # REs in stream order
+    res = job["prb_count"] * 12 * job["symbols"]
+    order = [(symbol, p, sc) for symbol in range(job["symbols"]) for p in range(job["prb_count"])
+             for sc in range(12)]
+    prb_of = np.array([p for _, p, _ in order])
+    bits = channel.random_bits(rng, (res, layers), modulation)
+    y = np.zeros((res, ports), dtype=complex)
+    for p in range(job["prb_count"]):
+        mask = prb_of == p
+        y[mask] = channel.receive(rng, h[p], bits[mask], modulation, sigma2_codes[p] / 16384.0)
+    if job.get("sample_gain"):
+        y = y * job["sample_gain"]
+    y_re, y_im = channel.quantize(y)
+    full_re = junk(rng, (res, 16))
+    full_im = junk(rng, (res, 16))
+    full_re[:, :ports] = y_re
+    full_im[:, :ports] = y_im
+
+    # s_re
+    framing = job.get("s_re_framing")
+    erased = np.zeros(res, dtype=bool)
+    re_error = False
+    sent = res
+    if framing and framing["kind"] == "early":
+        sent = framing["res"]
+        erased[sent:] = True
+        re_error = True
+
+    def halves(n):
+        first = pack_words([complex_word(full_re[n][k], full_im[n][k]) for k in range(8)], 32)
+        second = pack_words([complex_word(full_re[n][k], full_im[n][k]) for k in range(8, 16)], 32)
+        return first, second
+
+    early = bool(framing) and framing["kind"] == "early"
+    split = early and framing.get("split", False)
+    for n in range(sent):
+        first, second = halves(n)
+        s_re.beat(phase, False, first)
+        s_re.beat(phase, (n == res - 1 and not framing) or (early and not split and n == sent - 1), second)
+    if split:
+        s_re.beat(phase, True, halves(sent)[0])
+    if framing and framing["kind"] == "late":
+        re_error = True
+        extra = framing.get("extra", 2)
+        for index in range(extra):
+            s_re.beat(phase, index == extra - 1, int(rng.integers(0, 1 << 62)) << 64)
+
+    # detection, vectorized over the job
+    q_re = np.stack([contexts[p]["q_re"] for p in prb_of])
+    q_im = np.stack([contexts[p]["q_im"] for p in prb_of])
+    disp = np.stack([contexts[p]["disp"] for p in prb_of])
+    recips = np.stack([contexts[p]["recip"] for p in prb_of])
+    centers, _ = rotate(q_re, q_im, disp, recips, full_re, full_im, ports, modulation)
+    nr = np.stack([contexts[p]["nr"] for p in prb_of])
+    r2 = np.stack([contexts[p]["r2"] for p in prb_of])
+    zmin, zmax = bounds(modulation)
+    valid, metric, z = kbest(centers, nr, r2, zmin, zmax, layers, job["k"])
+    sigma2_re = np.array([contexts[p]["sigma2"] for p in prb_of], dtype=np.int64)
+    inv_s2_re = np.array([contexts[p]["inv_s2"] for p in prb_of], dtype=np.int64)
+    soft = llr(valid, metric, z, layers, modulation, sigma2_re, inv_s2_re, erased)
+    nr_order = np.zeros((res, layers * bits_per_symbol(modulation)), dtype=np.int64)
+    for p in range(job["prb_count"]):
+        mask = prb_of == p
+        nr_order[mask] = to_nr_order(soft[mask], contexts[p]["perm"], layers)
+
+    flags = erased | np.isin(prb_of, sorted(ch_error))
+    job_error = re_error or bool(ch_error)
+    errors = set()
+    if framing:
+        errors.add("RE_EARLY_LAST" if framing["kind"] == "early" else "RE_LATE_LAST")
+    for item in job.get("s_ch_framing", []):
+        errors.add("CH_EARLY_LAST" if item["kind"] == "early" else "CH_LATE_LAST")
+
+    stats = {"no_opposite": int(_no_opposite(valid, z, layers, modulation)),
+             "centers_outside": int((centers[:, :2 * layers] < (int(zmin[0]) << 8) - 128).sum()
+                                    + (centers[:, :2 * layers] > (int(zmax[0]) << 8) + 128).sum()),
+             "bits": bits.reshape(res, -1), "valid_counts": valid.sum(axis=1)}
+    return {"llr": nr_order, "flags": flags, "job_error": job_error, "errors": errors,
+            "matrices": job["prb_count"], "res": res, "stats": stats}
+
+
+def _no_opposite(valid, z, layers, modulation):
+    bits, _ = candidate_bits(z, layers, modulation)
+    v = valid[:, :, None, None]
+    ones = (bits == 1) & v
+    zeros = (bits == 0) & v
+    return (~ones.any(axis=1) | ~zeros.any(axis=1))[:, :layers].sum()
+
+
+# EGRESS PACKING
+
+def output_beats(result, tag):
+    """Expected m_llr beats of a job as (tdata, tkeep, tlast, tuser) hex fields."""
+    lines = []
+    per_re = result["llr"].shape[1]
+    beats_per_re = 1 if per_re <= BEAT_BYTES else 2
+    for n in range(result["res"]):
+        values = result["llr"][n]
+        for beat in range(beats_per_re):
+            chunk = values[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES]
+            last = n == result["res"] - 1 and beat == beats_per_re - 1
+            user_error = bool(result["flags"][n]) or (last and result["job_error"])
+            user = (tag & 0xFF) | (int(user_error) << 8)
+            keep = (1 << len(chunk)) - 1
+            lines.append("{} {} {} {}".format(hex_word(pack_words(chunk, 8), 256), hex_word(keep, 32), int(last),
+                                              hex_word(user, 9)))
+    return lines
+
+
+# CASE
+
+def host_read(host, name, value, mask=0xFFFFFFFF):
+    host.append("R {:03x} {:08x} {:08x}".format(ADDR[name], value, mask))
+
+
+def host_write(host, name, value):
+    host.append("W {:03x} {:08x}".format(ADDR[name], value))
+
+
+def run_case(case, out_dir):
+    """Write the stimulus, host script and expected beats of one case into out_dir."""
+    unknown = set(case) - CASE_KEYS
+    if unknown:
+        raise ValueError("unknown case keys: {}".format(", ".join(sorted(unknown))))
+    rng = np.random.default_rng(case.get("seed", 1))
+    os.makedirs(out_dir, exist_ok=True)
+    s_ch = Stream(rng, case.get("s_ch_gap_percent", 0))
+    s_re = Stream(rng, case.get("s_re_gap_percent", 0))
+    host, expected = [], []
+    summary = {"name": case.get("name", ""), "jobs": []}
+
+    phases = case.get("phases") or [{"jobs": case["jobs"]}]
+    totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0}
+    counters_known = True
+    for phase_index, phase in enumerate(phases):
+        start = phase.get("start")
+        if start == "hard_reset":
+            host.append("HARD_RESET {}".format(phase.get("reset_cycles", 8)))
+            host_read(host, "ID", ID_VALUE)
+            totals = {key: 0 for key in totals}
+            counters_known = True
+        elif start == "soft_reset":
+            host.append("SOFT_RESET")
+        cut = phase.get("end") in ("soft_reset", "hard_reset")
+        mode = "C" if cut else "E"
+
+        for raw in phase["jobs"]:
+            job = job_defaults(raw)
+            for name, value in descriptor_writes(job):
+                host_write(host, name, value)
+            if not descriptor_valid(job):
+                totals["error"] |= 1 << ERROR_BITS["DESC_INVALID"]
+                summary["jobs"].append({"tag": job["tag"], "rejected": "DESC_INVALID"})
+                continue
+            if job["pass"] != 0:
+                raise ValueError("the model covers detect jobs (pass 0) only")
+            totals["accepted"] += 1
+            result = run_job(rng, job, phase_index, s_ch, s_re)
+            for line in output_beats(result, job["tag"]):
+                expected.append("{} {} {}".format(phase_index, mode, line))
+            if cut:
+                counters_known = False
+            else:
+                totals["res_out"] += result["res"]
+                totals["jobs_done"] += 1
+                totals["matrices"] += result["matrices"]
+            for name in result["errors"]:
+                totals["error"] |= 1 << ERROR_BITS[name]
+            stats = result["stats"]
+            summary["jobs"].append({"tag": job["tag"], "layers": job["layers"], "ports": job["ports"],
+                                    "modulation": job["modulation"], "k": job["k"], "res": result["res"],
+                                    "no_opposite_bits": stats["no_opposite"],
+                                    "centers_outside": stats["centers_outside"],
+                                    "bit_errors": int(((result["llr"] < 0).astype(int) != stats["bits"]).sum()),
+                                    "short_lists": int((stats["valid_counts"] < job["k"]).sum())})
+
+        host.append("PHASE {}".format(phase_index))
+        if cut:
+            host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
+            continue
+        host.append("WAIT_DONE")
+        host_read(host, "ERROR", totals["error"])
+        if totals["error"]:
+            host_write(host, "ERROR", totals["error"])
+            host_read(host, "ERROR", 0)
+            totals["error"] = 0
+        if counters_known:
+            host_read(host, "CNT_RE_OUT", totals["res_out"])
+            host_read(host, "CNT_JOB_DONE", totals["jobs_done"])
+            host_read(host, "CNT_MATRIX", totals["matrices"])
+        host_read(host, "STATUS", 0x4, 0x03FF007F)
+        if totals["accepted"]:
+            host_read(host, "EVENT", 1, 1)
+
+    sink = case.get("sink", {})
+    files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
+             "settings.txt": ["ready_percent {}".format(sink.get("ready_percent", 100)),
+                              "seed {}".format(sink.get("seed", 1)),
+                              "measure {}".format(case.get("measure", "none"))]}
+    for name, lines in files.items():
+        with open(os.path.join(out_dir, name), "w") as handle:
+            handle.write("".join(line + "\n" for line in lines))
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1)
+    return summary
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m tgl_model.top")
+    parser.add_argument("cases", nargs="+", help="case files (JSON)")
+    parser.add_argument("--out", required=True, help="output folder, one subfolder per case")
+    args = parser.parse_args(argv)
+    for path in args.cases:
+        with open(path) as handle:
+            case = json.load(handle)
+        case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
+        summary = run_case(case, os.path.join(args.out, case["name"]))
+        print(json.dumps(summary))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
