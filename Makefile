@@ -25,15 +25,19 @@ BUILD_PARAMS_base := LR_EN=0 ITER_EN=0
 build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_$(1)))
 
 # TESTS
-UNIT_TESTS ?= ram regs
-TOP_TESTS ?=
+UNIT_TESTS ?= ram regs rotllr qrd kbest
 TOP_TB ?= tb_top
 TOP_TB_LIST ?= dv/tb/tb.f
 SEED ?= 1
 TEST_TIMEOUT ?= 600
-TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
 RESULTS_DIR := $(BUILD_DIR)/results
 SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
+
+include dv/tb/tb.mk
+include dv/unit/qrd/unit.mk
+include dv/unit/kbest/unit.mk
+
+TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
 
 # LIBRARIES
 PLATFORM_DIR = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/platforms/asap7
@@ -121,9 +125,16 @@ build/header/tb_regs_header_pkg.sv: sw/tgl_regs.h dv/unit/regs/header_dump.c
 	@$(CC) -std=c99 -Wall -Werror -Isw -o build/header/header_dump dv/unit/regs/header_dump.c
 	@build/header/header_dump > $@
 
+# The rotation and LLR test reads vectors that the bit-true model writes.
+run-unit_rotllr: build/unit_vectors/rotllr/count.hex
+
+build/unit_vectors/rotllr/count.hex: dv/unit/rotllr/rotllr_vectors.py $(wildcard dv/model/tgl_model/*.py)
+	@mkdir -p build/unit_vectors/rotllr
+	@PYTHONPATH=dv/model python3 dv/unit/rotllr/rotllr_vectors.py --seed 1 --runs 48 --out build/unit_vectors/rotllr
+
 # A top-level test NAME runs the shared testbench with +test=NAME.
 run-top_%:
-	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) +test=$*)
+	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_random_init,$(SEED)) +test=$*)
 
 # $(call run_test,NAME,TB_TOP,SOURCES)
 define run_test

@@ -165,7 +165,7 @@ unmapped register address                        SLVERR, reads return 0
 
 An erased RE of a store job writes an erasure mark into its window entry instead of a candidate list. A rescore job outputs LLR 0 with ``tuser[8]`` set for every RE whose entry carries the mark, so the lists of an older transport block left in the window are never rescored as if they were current.
 
-A noise variance of zero is valid. It gives no regularization, the saturated 1/sigma^2, and LLRs at the clamp value unless two candidates tie.
+A noise variance of zero is valid. It gives no regularization and the saturated 1/sigma^2, so the LLRs are large but follow the numerics note like any others.
 
 Resets
 ------

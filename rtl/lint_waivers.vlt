@@ -9,3 +9,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_regs.sv" -match "*'aw_addr'[1:0]*"
 
 // The strobed write word serves the control and clear registers, whose fields end below bit 12.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_regs.sv" -match "*'written'[31:12]*"
+
+// AXI protection attributes do not change how an access is served.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_top.sv" -match "*'s_axil_awprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_top.sv" -match "*'s_axil_arprot'*"
+
+// Interfaces carry the whole sideband and header to every unit, and each unit reads only its own fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_*_if.sv"
+
+// The PRB count of a bank only bounds the ingress checker, which the lint build does not read.
+lint_off -rule UNUSEDPARAM -file "*rtl/tgl_ingress.sv" -match "*'NUM_PRB_P'*"

@@ -1,1 +1,8 @@
 rtl/tgl_ram_sp_check.sv
+rtl/tgl_ingress_check.sv
+rtl/tgl_qrd_check.sv
+rtl/tgl_ctx_check.sv
+rtl/tgl_rot_check.sv
+rtl/tgl_kbest_check.sv
+rtl/tgl_llr_check.sv
+rtl/tgl_egress_check.sv

@@ -1,4 +1,7 @@
 rtl/tgl_pkg.sv
+rtl/tgl_qrd_sched_pkg.sv
+rtl/tgl_qrd_pkg.sv
+rtl/tgl_kbest_pkg.sv
 rtl/tgl_cand_if.sv
 rtl/tgl_credit_if.sv
 rtl/tgl_ctl_if.sv
@@ -19,3 +22,27 @@ rtl/tgl_rot_ld_if.sv
 rtl/tgl_ram_sp.sv
 rtl/tgl_job_table.sv
 rtl/tgl_regs.sv
+rtl/tgl_cordic_stage.sv
+rtl/tgl_gain_comp.sv
+rtl/tgl_nr_recip.sv
+rtl/tgl_isqrt.sv
+rtl/tgl_sort8.sv
+rtl/tgl_ingress_re.sv
+rtl/tgl_ingress_ch.sv
+rtl/tgl_ingress.sv
+rtl/tgl_qrd_boundary.sv
+rtl/tgl_qrd_unit.sv
+rtl/tgl_qrd.sv
+rtl/tgl_ctx_state.sv
+rtl/tgl_ctx_write.sv
+rtl/tgl_ctx_sched.sv
+rtl/tgl_ctx.sv
+rtl/tgl_rot.sv
+rtl/tgl_kbest_enum.sv
+rtl/tgl_kbest_child.sv
+rtl/tgl_kbest_cache.sv
+rtl/tgl_kbest_stage.sv
+rtl/tgl_kbest.sv
+rtl/tgl_llr.sv
+rtl/tgl_egress.sv
+rtl/tgl_top.sv

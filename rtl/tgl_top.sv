@@ -88,7 +88,7 @@ module tgl_top
   tgl_kb_ld_if  kb_ld ();
   tgl_llr_ld_if llr_ld ();
   tgl_ctr_if    ctr ();
-  tgl_cand_if   cand ();
+  tgl_cand_if   cand_list ();
   tgl_res_if    res ();
   tgl_rel_if    rel ();
   tgl_credit_if credit ();
@@ -204,7 +204,7 @@ module tgl_top
     .ctl  (ctl),
     .ctr  (ctr),
     .ld   (kb_ld),
-    .cand (cand)
+    .cand (cand_list)
   );
 
   tgl_llr #(
@@ -213,7 +213,7 @@ module tgl_top
     .clk   (clk),
     .rst_n (rst_n),
     .ctl   (ctl),
-    .cand  (cand),
+    .cand  (cand_list),
     .llr_ld(llr_ld),
     .res   (res),
     .rel   (rel)
