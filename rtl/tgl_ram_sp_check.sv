@@ -11,16 +11,22 @@ module tgl_ram_sp_check #(
     input logic [        WIDTH-1:0] rdata
 );
 
-  // The RAM has no reset, so the checks start at the second clock edge. The owner's control state
-  // must be reset from the first edge on, which means rst_n is held low from time zero.
+  // The RAM has no reset, so the checks start at the third clock edge. The owner's control state
+  // must be reset from the first edge on, which means rst_n is held low from time zero. The edge count
+  // starts from an initial value because a random start state would otherwise arm the checks at once.
   logic             started;
+  logic [1:0]       edges;
   logic [DEPTH-1:0] written;  // addresses that hold a known word
   logic             read_q;
   logic             read_known_q;
 
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
+  initial edges = '0;
+
+  always @(posedge clk) begin
+    if (edges != 2'd2) edges <= edges + 1'b1;
   end
+
+  assign started = (edges == 2'd2);
 
   always_ff @(posedge clk) begin
     if (started !== 1'b1) begin
