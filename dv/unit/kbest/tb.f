@@ -1,0 +1,1 @@
+dv/unit/kbest/tb_kbest.sv
