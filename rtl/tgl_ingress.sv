@@ -43,8 +43,11 @@ module tgl_ingress
   wait_e             ch_waiting;
 
   // RE SIDE
+  // Two assembled REs are enough to keep admission busy at full rate, and a deeper queue would only add
+  // waiting time to the RE latency.
   tgl_ingress_re #(
-      .SEQ_W(SEQ_W)
+      .SEQ_W     (SEQ_W),
+      .FIFO_DEPTH(2)
   ) u_re (
       .clk        (clk),
       .rst_n      (rst_n),
