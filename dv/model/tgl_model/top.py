@@ -31,7 +31,7 @@ BEAT_BYTES = 32
 
 JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
-            "s_re_framing", "s_ch_framing"}
+            "s_re_framing", "s_ch_framing", "samples"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure"}
 
 
@@ -169,6 +169,12 @@ def run_job(rng, job, phase, s_ch, s_re):
         y[mask] = channel.receive(rng, h[p], bits[mask], modulation, sigma2_codes[p] / 16384.0)
     if job.get("sample_gain"):
         y = y * job["sample_gain"]
+    # Fixed samples replace the received ones, port by port and RE after RE, for directed cases.
+    if job.get("samples"):
+        fixed = [complex(re_part, im_part) for re_part, im_part in job["samples"]]
+        for index in range(res):
+            for port in range(ports):
+                y[index, port] = fixed[(index * ports + port) % len(fixed)]
     y_re, y_im = channel.quantize(y)
     full_re = junk(rng, (res, 16))
     full_im = junk(rng, (res, 16))
