@@ -134,7 +134,7 @@ build/unit_vectors/rotllr/count.hex: dv/unit/rotllr/rotllr_vectors.py $(wildcard
 
 # A top-level test NAME runs the shared testbench with +test=NAME.
 run-top_%:
-	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_random_init,$(SEED)) +test=$*)
+	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_random_init,$(SEED)) +case_dir=$(TB_CASE_OUT) +test=$*)
 
 # $(call run_test,NAME,TB_TOP,SOURCES)
 define run_test

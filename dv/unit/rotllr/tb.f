@@ -1,0 +1,3 @@
+dv/unit/rotllr/tb_rot.sv
+dv/unit/rotllr/tb_llr.sv
+dv/unit/rotllr/tb_rotllr.sv

@@ -1,0 +1,251 @@
+// Unit test of the LLR unit against the bit-true model's LLRs.
+module tb_llr
+  import tgl_pkg::*;
+(
+    output logic done,
+    output int   failures
+);
+
+  // VECTORS
+  localparam int MAX_RUNS = 256;
+  localparam int RES_PER_RUN = 12;
+  localparam int MAX_RES = MAX_RUNS * RES_PER_RUN;
+  localparam int RE_WORD_W = 12 + 512;
+  localparam int CONTEXT_W = PERM_W + DATA_W + INV_S2_W + 1;
+  localparam int CAND_W = $bits(cand_t);
+  localparam int LLR_BITS = MAX_LAYERS * 8 * LLR_W;
+
+  logic  [            31:0] run_count                                       [       1];
+  logic  [   CONTEXT_W-1:0] context_mem                                     [MAX_RUNS];
+  logic  [   RE_WORD_W-1:0] re_mem                                          [ MAX_RES];
+  logic  [MAX_K*CAND_W-1:0] cand_mem                                        [ MAX_RES];
+  logic  [    LLR_BITS-1:0] llr_mem                                         [ MAX_RES];
+  string                    vector_dir;
+  int                       runs;
+  int                       reset_run;  // run cut short by a datapath reset
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/unit_vectors/rotllr";
+    $readmemh({vector_dir, "/count.hex"}, run_count);
+    runs = int'(run_count[0]);
+    if (runs < 1 || runs > MAX_RUNS) $fatal(1, "tb_llr: %0d runs in %s", runs, vector_dir);
+    $readmemh({vector_dir, "/llr_ctx.hex"}, context_mem, 0, runs - 1);
+    $readmemh({vector_dir, "/re.hex"}, re_mem, 0, runs * RES_PER_RUN - 1);
+    $readmemh({vector_dir, "/cand.hex"}, cand_mem, 0, runs * RES_PER_RUN - 1);
+    $readmemh({vector_dir, "/llr.hex"}, llr_mem, 0, runs * RES_PER_RUN - 1);
+  end
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1.356 clk = !clk;
+
+  // DUT
+  tgl_ctl_if ctl ();
+  tgl_cand_if cand_bus ();
+  tgl_llr_ld_if ld_bus ();
+  tgl_res_if res_bus ();
+  tgl_rel_if rel_bus ();
+
+  tgl_llr u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl),
+      .cand(cand_bus),
+      .llr_ld(ld_bus),
+      .res(res_bus),
+      .rel(rel_bus)
+  );
+
+  assign ctl.flush      = 1'b0;
+  assign ctl.drain_req  = 1'b0;
+  assign ctl.drain_done = 1'b0;
+
+  // LOADS
+  task automatic load_context(input int run, input logic entry);
+    llr_ctx_t record;
+    record        = 'x;
+    record.perm   = context_mem[run][CONTEXT_W-1-:PERM_W];
+    record.sigma2 = context_mem[run][INV_S2_W+1+:DATA_W];
+    record.inv_s2 = context_mem[run][1+:INV_S2_W];
+    record.error  = context_mem[run][0];
+    ld_bus.valid <= 1'b1;
+    ld_bus.entry <= entry;
+    ld_bus.data  <= record;
+    @(posedge clk);
+    ld_bus.valid <= 1'b0;
+    ld_bus.data  <= 'x;
+  endtask
+
+  // LISTS
+  re_sb_t sent_sb [$];
+  int     pending [$];  // RE numbers whose LLRs are due
+  int     sent;
+  int     dropped;
+
+  task automatic drive_run(input int run, input int stop_after);
+    for (int i = 0; i < RES_PER_RUN; i++) begin
+      logic   [RE_WORD_W-1:0] word;
+      re_sb_t                 sb;
+      int                     gap;
+      word            = re_mem[run*RES_PER_RUN+i];
+      sb              = re_sb_t'({$urandom, $urandom, $urandom});
+      sb.slot         = SLOT_W'(run);
+      sb.bank         = 1'(run % 2);
+      sb.entry        = 1'(run % 2);
+      sb.first_of_run = i == 0;
+      sb.last_of_job  = i == RES_PER_RUN - 1;
+      sb.modulation   = mod_e'(word[523:522]);
+      sb.ports        = word[521:517];
+      sb.layers       = word[516:513];
+      sb.erasure      = word[512];
+      sent_sb.push_back(sb);
+      pending.push_back(run * RES_PER_RUN + i);
+      sent++;
+      for (int beat = 0; beat < LIST_BEATS; beat++) begin
+        cand_bus.valid <= 1'b1;
+        cand_bus.first <= beat == 0;
+        cand_bus.last  <= beat == LIST_BEATS - 1;
+        cand_bus.sb    <= sb;
+        for (int c = 0; c < CAND_PER_BEAT; c++) begin
+          cand_bus.cand[c] <= cand_mem[run*RES_PER_RUN+i][(CAND_PER_BEAT*beat+c)*CAND_W+:CAND_W];
+        end
+        @(posedge clk);
+      end
+      if (i == stop_after) begin
+        cand_bus.valid <= 1'b0;
+        datapath_reset();
+        return;
+      end
+      // Valid drops only over a gap, so the next list's first beat is the only write in this step.
+      gap = ($urandom_range(0, 4) == 0) ? $urandom_range(1, 3) : 0;
+      if (gap != 0) begin
+        cand_bus.valid <= 1'b0;
+        cand_bus.cand  <= 'x;
+        repeat (gap) @(posedge clk);
+      end
+    end
+  endtask
+
+  // The lists still in the pipe are lost, and the next run reloads its context.
+  task automatic datapath_reset();
+    repeat ($urandom_range(0, LLR_LAT)) @(posedge clk);
+    ctl.dp_reset <= 1'b1;
+    @(posedge clk);
+    ctl.dp_reset <= 1'b0;
+    @(posedge clk);
+    dropped += pending.size();
+    pending.delete();
+    sent_sb.delete();
+  endtask
+
+  // STIMULUS
+  initial begin
+    done = 1'b0;
+    failures = 0;
+    sent = 0;
+    dropped = 0;
+    reset_run = runs / 3;
+    ctl.dp_reset = 1'b0;
+    cand_bus.valid = 1'b0;
+    ld_bus.valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    load_context(0, 1'b0);
+    repeat ($urandom_range(0, 8)) @(posedge clk);
+    for (int run = 0; run < runs; run++) begin
+      if (run == reset_run) begin
+        drive_run(run, $urandom_range(0, RES_PER_RUN - 1));
+        if (run + 1 < runs) load_context(run + 1, 1'(((run + 1) % 2)));
+        continue;
+      end
+      fork
+        drive_run(run, RES_PER_RUN);
+        begin
+          // The other entry is free 25 cycles after the previous run's last list.
+          repeat (25 + $urandom_range(0, 16)) @(posedge clk);
+          if (run + 1 < runs) load_context(run + 1, 1'(((run + 1) % 2)));
+        end
+      join
+    end
+    cand_bus.valid <= 1'b0;
+    repeat (LLR_LAT + 4) @(posedge clk);
+    finish_test();
+  end
+
+  // CHECK
+  int results;
+  int mismatches;
+  int releases;
+  int last_results;  // results that end a job
+  int extra_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && res_bus.valid) begin
+      if (pending.size() == 0) begin
+        $error("tb_llr: LLRs without a list");
+        extra_errors++;
+      end else begin
+        re_sb_t expected_sb;
+        logic context_error;
+        logic [PERM_W-1:0] expected_perm;
+        int number;
+        number = pending.pop_front();
+        expected_sb = sent_sb.pop_front();
+        context_error = context_mem[number/RES_PER_RUN][0];
+        expected_perm = context_mem[number/RES_PER_RUN][CONTEXT_W-1-:PERM_W];
+        expected_sb.error = expected_sb.error || context_error;
+        if (expected_sb.last_of_job) last_results++;
+        if (res_bus.sb !== expected_sb) begin
+          $error("tb_llr: RE %0d sideband differs", number);
+          extra_errors++;
+        end
+        if (res_bus.perm !== expected_perm) begin
+          $error("tb_llr: RE %0d permutation differs", number);
+          extra_errors++;
+        end
+        if (res_bus.llr !== llr_mem[number]) begin
+          mismatches++;
+          if (mismatches <= 10) begin
+            for (int l = 0; l < MAX_LAYERS; l++) begin
+              for (int b = 0; b < 8; b++) begin
+                if (res_bus.llr[l][b] !== llr_mem[number][64*l+8*b+:8]) begin
+                  $error("tb_llr: RE %0d layer %0d bit %0d got %0d expected %0d", number, l, b,
+                         $signed(res_bus.llr[l][b]), $signed(llr_mem[number][64*l+8*b+:8]));
+                end
+              end
+            end
+          end
+        end
+      end
+      results++;
+    end
+    if (rst_n && rel_bus.valid) releases++;
+  end
+
+  task automatic finish_test();
+    if (results + dropped != sent || pending.size() != 0 || sent < runs * (RES_PER_RUN - 1)) begin
+      $error("tb_llr: %0d results and %0d lost for %0d REs sent", results, dropped, sent);
+      failures++;
+    end
+    if (releases != last_results || releases < runs - 1) begin
+      $error("tb_llr: %0d releases for %0d jobs", releases, last_results);
+      failures++;
+    end
+    if (extra_errors != 0) begin
+      $error("tb_llr: %0d sideband, permutation or count errors", extra_errors);
+      failures++;
+    end
+    if (mismatches != 0) begin
+      $error("tb_llr: %0d of %0d REs differ from the model", mismatches, results);
+      failures++;
+    end
+    $display("tb_llr: %0d REs checked, %0d differ, %0d releases, %0d lost to the datapath reset",
+             results, mismatches, releases, dropped);
+    done = 1'b1;
+  endtask
+
+endmodule
