@@ -37,7 +37,8 @@ include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
 include dv/unit/kbest/unit.mk
 
-TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
+MODEL_TESTS ?= model accuracy
+TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
 
 # LIBRARIES
 PLATFORM_DIR = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/platforms/asap7
@@ -112,6 +113,29 @@ test: $(TESTS:%=run-%)
 	done; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $(words $(TESTS)) -gt 0 ] && [ $$failed -eq 0 ]
+
+# The bit-true model has its own tests, and the accuracy run compares it with the double-precision model.
+run-model:
+	@$(call run_script,model,cd dv/model && python3 -m pytest -q tests)
+
+run-accuracy:
+	@$(call run_script,accuracy,cd dv/model && python3 accuracy.py --mode quick)
+
+.PHONY: accuracy-full
+accuracy-full:
+	cd dv/model && python3 accuracy.py --mode full --bound
+
+# $(call run_script,NAME,COMMAND)
+define run_script
+mkdir -p $(RESULTS_DIR) $(BUILD_DIR)/tests/$(1); \
+rm -f $(RESULTS_DIR)/$(1).pass $(RESULTS_DIR)/$(1).fail; \
+log=$(BUILD_DIR)/tests/$(1)/run.log; \
+if ( $(2) ) > $$log 2>&1; then \
+  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1)"; grep -E '^FIGURE' $$log || true; \
+else \
+  touch $(RESULTS_DIR)/$(1).fail; echo "FAIL $(1), see $$log"; tail -n 20 $$log; \
+fi
+endef
 
 # A unit test NAME lives in dv/unit/NAME, lists its files in tb.f and has the top tb_NAME.
 run-unit_%:

@@ -127,6 +127,7 @@ def main(argv=None):
     gap = fixed_snr - exact_snr
     print("SNR at BER {:g}: bit-true {:.2f} dB, double {:.2f} dB, gap {:.2f} dB (target {:.1f} dB)".format(
         TARGET_BER, fixed_snr, exact_snr, gap, TARGET_GAP_DB))
+    print("FIGURE accuracy_gap_db={:.2f} mode={}".format(gap, args.mode))
     if args.bound:
         bound(args, settings)
 
