@@ -1,0 +1,8 @@
++incdir+dv/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_sys_if.sv
+dv/tb/tb_axil_if.sv
+dv/tb/tb_axis_if.sv
+dv/tb/tb_port_checker.sv
+dv/tb/tb_job_checker.sv
+dv/tb/tb_top.sv

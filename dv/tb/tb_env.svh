@@ -1,0 +1,411 @@
+class tb_env;
+  virtual tb_sys_if sys;
+  virtual tb_axis_if llr_vif;
+  virtual tb_axis_if apr_vif;
+  tb_host host;
+  tb_source ch;
+  tb_source re;
+  tb_sink sink;
+  tb_scoreboard scoreboard;
+  tb_case tcase;
+  int num_prb;
+  int job_depth;
+  bit lr_en;
+  bit iter_en;
+  int gap_limit = 30;
+  int phase = -1;
+  bit first_cycle;  // the next command goes out in the first cycle after a reset
+  bit hold_before_soft_reset;
+  bit stale_before_soft_reset;
+  bit extra_backpressure;
+  job_cg job_coverage = new();
+  longint prep_cycles[$];
+  longint ready_cycles[$];
+  real throughput_mres;
+
+  function new(virtual tb_sys_if sys, virtual tb_axil_if axil, virtual tb_axis_if ch_vif, virtual tb_axis_if re_vif,
+               virtual tb_axis_if apr_vif, virtual tb_axis_if llr_vif);
+    this.sys = sys;
+    this.llr_vif = llr_vif;
+    this.apr_vif = apr_vif;
+    host = new(axil, sys);
+    ch = new("s_ch", ch_vif, sys);
+    re = new("s_re", re_vif, sys);
+    scoreboard = new();
+    scoreboard.re_source = re;
+    sink = new(llr_vif, sys, scoreboard);
+  endfunction
+
+  task automatic start();
+    host.idle();
+
+    // The decoder model of the iterative pass will drive s_apr. Until then it stays idle.
+    apr_vif.tvalid <= 0;
+    apr_vif.tlast <= 0;
+    apr_vif.tdata <= '0;
+    apr_vif.tkeep <= '0;
+    apr_vif.tuser <= '0;
+
+    fork
+      ch.run();
+      re.run();
+      sink.run();
+    join_none
+  endtask
+
+  function automatic bit load_case(string name);
+    string root = "build/tb/cases";
+    void'($value$plusargs("case_dir=%s", root));
+    tcase = new({root, "/", name});
+    if (!tcase.load()) return 0;
+    if (extra_backpressure) sink.backpressure(40, 5, 50, 1000);
+    else if (tcase.ready_percent < 100) sink.backpressure(tcase.ready_percent, 2, 20, 300);
+    else sink.backpressure(100);
+    return 1;
+  endfunction
+
+  // RESETS
+  task automatic hard_reset(int cycles);
+    @(posedge sys.clk);
+    sys.rst_n <= 0;
+    ch.abort();
+    re.abort();
+    host.abort();
+
+    // Beats taken at the edge before rst_n is sampled low still count, so the flush waits one cycle.
+    @(posedge sys.clk);
+    scoreboard.flush("hard reset");
+    repeat (cycles - 1) @(posedge sys.clk);
+    sys.rst_n <= 1;
+  endtask
+
+  task automatic wait_phase(int value, int timeout = 5000);
+    logic [31:0] status;
+    longint cycles_start = sys.cycle;
+    forever begin
+      host.status(status);
+      if (int'(status[1:0]) == value) return;
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("STATUS phase is %0d after %0d cycles, expected %0d", status[1:0], timeout, value));
+        return;
+      end
+    end
+  endtask
+
+  // Starts a soft reset and returns in the flushing phase with both sources drained.
+  task automatic soft_reset_to_flush(int timeout = 5000);
+    bit held;
+    longint cycles_start;
+    logic [31:0] status;
+    scoreboard.soft_reset_armed();
+    host.write_check(REG_CTRL, CTRL_SOFT_RESET);
+    held = llr_vif.tvalid && !llr_vif.tready;
+    scoreboard.soft_reset_answered(host.last_b_cycle, held);
+    note($sformatf("soft reset answered at cycle %0d, m_llr beat held %0b, s_ch holding %0b, s_re holding %0b",
+                   host.last_b_cycle, held, ch.holding, re.holding));
+    ch.stop();
+    re.stop();
+    wait_phase(PHASE_FLUSHING, timeout);
+
+    // SOURCES DRAIN
+    cycles_start = sys.cycle;
+    while (!(ch.idle() && re.idle())) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail("stale stream beats were not taken while flushing");
+        break;
+      end
+    end
+    host.status(status);
+    if (status[1:0] != PHASE_FLUSHING) fail($sformatf("STATUS phase %0d while flushing", status[1:0]));
+    scoreboard.soft_reset_done();
+
+    // SECOND WRITE HAS NO EFFECT
+    host.write_check(REG_CTRL, CTRL_SOFT_RESET);
+    host.status(status);
+    if (status[1:0] != PHASE_FLUSHING) fail($sformatf("SOFT_RESET while flushing changed STATUS to 0x%08h", status));
+  endtask
+
+  task automatic restart();
+    logic [31:0] status;
+    host.write_check(REG_CTRL, CTRL_RESTART);
+    host.status(status);
+    if (status[1:0] != PHASE_RUNNING || !status[2] || status[25:16] != 0)
+      fail($sformatf("STATUS 0x%08h after RESTART, expected running and an empty job table", status));
+  endtask
+
+  // HOLD AND STALL BEFORE A SOFT RESET
+  task automatic hold_open_job();
+    longint cycles_start = sys.cycle;
+    while (!(scoreboard.job_open && llr_vif.tvalid)) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > 10000) begin
+        fail("no open job output to hold before the soft reset");
+        return;
+      end
+    end
+    sink.hold_forced = 1;
+    repeat (20) @(posedge sys.clk);
+    if (!llr_vif.tvalid) fail("m_llr_tvalid dropped while the sink held it");
+  endtask
+
+  // The sink holds until s_re stalls with a beat presented. s_ch must still have beats to send, so it
+  // presents one when the soft reset stops the inputs.
+  task automatic stall_sources();
+    longint cycles_start = sys.cycle;
+    sink.hold_forced = 1;
+    while (!(re.holding && !re.vif.tready)) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > 10000) begin
+        fail("s_re never stalled with a beat presented while m_llr was held");
+        return;
+      end
+    end
+    repeat (10) @(posedge sys.clk);
+    if (ch.idle()) fail("s_ch had sent every beat, so no stale s_ch beat is left for the flush");
+  endtask
+
+  task automatic soft_reset();
+    logic [31:0] status;
+    if (hold_before_soft_reset) hold_open_job();
+    if (stale_before_soft_reset) stall_sources();
+    fork
+      soft_reset_to_flush();
+      if (hold_before_soft_reset || stale_before_soft_reset) begin
+        repeat (200) @(posedge sys.clk);
+        host.status(status);
+        if (hold_before_soft_reset && status[1:0] != PHASE_DRAINING)
+          fail($sformatf("STATUS phase %0d while a beat is held, expected draining", status[1:0]));
+        sink.hold_forced = 0;
+      end
+    join
+    host.write_check(REG_CTRL, CTRL_RESTART);
+    first_cycle = 1;
+  endtask
+
+  // SCRIPT
+  task automatic command_write(logic [11:0] address, logic [31:0] data);
+    logic [31:0] id;
+    logic [1:0] read_response;
+    logic [1:0] write_response;
+    if (address == REG_JOB_PUSH) sample_push();
+    if (!first_cycle) begin
+      host.write_check(address, data);
+      return;
+    end
+    first_cycle = 0;
+    fork
+      host.write(address, data, 4'hF, write_response, 0, 0);
+      host.read(REG_ID, id, read_response, 0);
+    join
+    if (write_response !== RESP_OKAY) fail($sformatf("write to 0x%03h in the first cycle answered %b", address,
+                                                     write_response));
+    if (read_response !== RESP_OKAY || id !== ID_VALUE)
+      fail($sformatf("read of ID in the first cycle gave 0x%08h, response %b", id, read_response));
+  endtask
+
+  function automatic void sample_push();
+    foreach (tcase.pushes[i])
+      if (!tcase.pushes[i].sampled) begin
+        logic [31:0] cfg = tcase.pushes[i].cfg;
+        job_coverage.sample(int'(cfg[3:0]), int'(cfg[13:12]), int'(cfg[19:16]), int'(cfg[8:4]));
+        tcase.pushes[i].sampled = 1;
+        return;
+      end
+  endfunction
+
+  task automatic command_read(logic [11:0] address, logic [31:0] expected, logic [31:0] mask);
+    logic [31:0] data;
+    logic [1:0] response;
+    host.read(address, data, response, first_cycle ? 0 : -1);
+    first_cycle = 0;
+    if (response !== RESP_OKAY) fail($sformatf("read of 0x%03h answered %b", address, response));
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf("read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", address, data, expected, mask));
+  endtask
+
+  task automatic start_phase(int number);
+    stream_beat_t beats[$];
+    bit measure_latency = (tcase.measure == "latency");
+    phase = number;
+    scoreboard.expect_phase(tcase, phase);
+    scoreboard.measure_latency = measure_latency;
+    ch.new_phase();
+    re.new_phase();
+    ch.use_gaps = (tcase.measure == "none") && !tcase.ch_gaps_given;
+    re.use_gaps = (tcase.measure == "none") && !tcase.re_gaps_given;
+    ch.new_gaps(gap_limit);
+    re.new_gaps(gap_limit);
+    tcase.beats_of_phase(phase, 0, beats);
+    ch.add(beats);
+    beats.delete();
+    tcase.beats_of_phase(phase, 1, beats);
+    re.add(beats);
+    re.stalled = measure_latency;
+    ch.present_now();
+    re.present_now();
+    if (measure_latency) resident_contexts();
+  endtask
+
+  // Holds s_re until every context of the phase is READY, so latency is measured with the context resident.
+  task automatic resident_contexts();
+    longint seen;
+    foreach (tcase.pushes[i]) begin
+      push_t push = tcase.pushes[i];
+      bit produced = 0;
+      if (push.phase != phase) continue;
+      foreach (scoreboard.expected[j])
+        if (scoreboard.expected[j].user[7:0] == push.tag) begin
+          produced = 1;
+          break;
+        end
+      if (!produced) continue;
+      for (int prb = int'(push.prb[8:0]); prb < int'(push.prb[8:0] + push.prb[24:16]); prb++) begin
+        wait_context(int'(push.cfg[24]), prb, CTX_READY, seen);
+        ready_cycles.push_back(seen);
+      end
+    end
+    foreach (ready_cycles[i])
+      if (i < ch.tlast_cycles.size()) prep_cycles.push_back(ready_cycles[i] - ch.tlast_cycles[i]);
+    re.stalled = 0;
+  endtask
+
+  task automatic wait_context(int bank, int prb, int state, output longint seen_cycle, input int timeout = 20000);
+    logic [31:0] value;
+    longint cycles_start = sys.cycle;
+    host.write_check(REG_CTX_ADDR, (32'(bank) << 9) | 32'(prb));
+    forever begin
+      host.read_value(REG_CTX_STATE, value);
+      if (int'(value[1:0]) == state) break;
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("context bank %0d PRB %0d not in state %0d after %0d cycles", bank, prb, state, timeout));
+        break;
+      end
+    end
+    seen_cycle = host.last_r_cycle;
+  endtask
+
+  task automatic wait_done(longint timeout = 400000);
+    longint cycles_start = sys.cycle;
+    while (scoreboard.expected.size() > 0 || !ch.idle() || !re.idle()) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("phase %0d: %0d m_llr beats missing, s_ch %0d and s_re %0d beats unsent after %0d cycles",
+                       phase, scoreboard.expected.size(), ch.queue.size() + ch.holding,
+                       re.queue.size() + re.holding, timeout));
+        return;
+      end
+    end
+    if (tcase.measure == "throughput") measure_throughput();
+  endtask
+
+  task automatic wait_phase_beats(longint count, longint timeout = 400000);
+    longint cycles_start = sys.cycle;
+    while (scoreboard.phase_beats < count) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("phase %0d: %0d of %0d m_llr beats after %0d cycles", phase, scoreboard.phase_beats, count,
+                       timeout));
+        return;
+      end
+    end
+  endtask
+
+  task automatic run_script();
+    foreach (tcase.commands[i]) begin
+      host_cmd_t command = tcase.commands[i];
+      case (command.op)
+        "W": command_write(command.arg0[11:0], command.arg1);
+        "R": command_read(command.arg0[11:0], command.arg1, command.arg2);
+        "PHASE": start_phase(int'(command.arg0));
+        "WAIT_DONE": wait_done();
+        "WAIT_BEATS": wait_phase_beats(longint'(command.arg0));
+        "SOFT_RESET": soft_reset();
+        "HARD_RESET": begin
+          hard_reset(int'(command.arg0));
+          first_cycle = 1;
+        end
+        default: fail($sformatf("host command %s not known", command.op));
+      endcase
+    end
+    if (first_cycle) fail("the script ends with a reset, so the first cycle after it was never tested");
+    event_irq();
+    report();
+  endtask
+
+  // JOB_DONE raises irq only while it is enabled
+  task automatic event_irq();
+    logic [31:0] value;
+    logic [31:0] enables;
+    host.read_value(REG_EVENT, value);
+    if (!value[0]) return;
+    host.read_value(REG_IRQ_ERR_EN, enables);
+    host.read_value(REG_ERROR, value);
+    if ((value & enables) != 0) return;
+    if (sys.irq !== 1'b0) fail("irq high with JOB_DONE set but not enabled");
+    host.write_check(REG_IRQ_EVT_EN, 32'h1);
+    repeat (2) @(posedge sys.clk);
+    if (sys.irq !== 1'b1) fail("irq low with JOB_DONE set and enabled");
+    host.write_check(REG_EVENT, 32'h1);
+    repeat (2) @(posedge sys.clk);
+    if (sys.irq !== 1'b0) fail("irq high after JOB_DONE was cleared");
+    host.read_check(REG_EVENT, 0, '1, RESP_OKAY, "EVENT after W1C");
+    host.write_check(REG_IRQ_EVT_EN, 32'h0);
+  endtask
+
+  // FIGURES
+  function automatic void measure_throughput();
+    int jobs_in_phase = scoreboard.job_last_cycle.size();
+    longint res_after_first = 0;
+    int job = 0;
+    real cycles_per_re;
+    real whole_run;
+    foreach (tcase.pushes[i]) begin
+      if (tcase.pushes[i].phase != phase) continue;
+      if (job > 0 && job < jobs_in_phase) res_after_first += job_res(tcase.pushes[i].prb, tcase.pushes[i].cfg);
+      job++;
+    end
+    whole_run = real'(scoreboard.last_cycle - re.first_cycle) / real'(scoreboard.phase_res);
+    $display("FIGURE throughput_run_cycles_per_re=%.3f", whole_run);
+    $display("FIGURE throughput_run_res=%0d", scoreboard.phase_res);
+    if (jobs_in_phase < 2 || res_after_first == 0) begin
+      fail("throughput needs two jobs or more in the measured phase");
+      return;
+    end
+    cycles_per_re = real'(scoreboard.job_last_cycle[jobs_in_phase - 1] - scoreboard.job_last_cycle[0])
+        / real'(res_after_first);
+    throughput_mres = CLOCK_MHZ / cycles_per_re;
+    $display("FIGURE throughput_cycles_per_re=%.3f", cycles_per_re);
+    $display("FIGURE throughput_mres_per_s=%.2f", throughput_mres);
+    $display("FIGURE throughput_res=%0d", res_after_first);
+    if (throughput_mres < TARGET_MRES)
+      fail($sformatf("throughput %.2f M RE/s after the first job, the target is %.1f", throughput_mres,
+                     TARGET_MRES));
+  endfunction
+
+  function automatic void report();
+    if (tcase.measure == "latency") begin
+      real mean = scoreboard.latency_count > 0 ? scoreboard.latency_sum / scoreboard.latency_count : 0.0;
+      longint prep_max = 0;
+      foreach (prep_cycles[i]) if (prep_cycles[i] > prep_max) prep_max = prep_cycles[i];
+      $display("FIGURE latency_max_cycles=%0d", scoreboard.latency_max);
+      $display("FIGURE latency_mean_cycles=%.1f", mean);
+      $display("FIGURE latency_res=%0d", scoreboard.latency_count);
+      $display("FIGURE ctx_prep_max_cycles=%0d", prep_max);
+      if (ch.tlast_cycles.size() > 1) begin
+        real interval = real'(ch.tlast_cycles[$] - ch.tlast_cycles[0]) / (ch.tlast_cycles.size() - 1);
+        $display("FIGURE matrix_interval_cycles=%.1f", interval);
+        if (interval > TARGET_MATRIX_INTERVAL)
+          fail($sformatf("s_ch took one matrix every %.1f cycles, the target is %0d", interval,
+                         TARGET_MATRIX_INTERVAL));
+      end
+      if (scoreboard.latency_count == 0) fail("no RE latency was measured");
+      if (scoreboard.latency_over > 0)
+        fail($sformatf("%0d REs took more than %0d cycles, the longest %0d", scoreboard.latency_over,
+                       TARGET_LATENCY, scoreboard.latency_max));
+      if (prep_max > TARGET_CTX_PREP)
+        fail($sformatf("a context took up to %0d cycles from its last s_ch beat to READY", prep_max));
+    end
+    if (tcase.measure == "throughput" && throughput_mres == 0.0) fail("throughput was never measured");
+  endfunction
+endclass

@@ -1,0 +1,267 @@
+class tb_tests;
+  tb_env env;
+  tb_host host;
+
+  function new(tb_env env);
+    this.env = env;
+    host = env.host;
+  endfunction
+
+  // Tests that are not named here run the model case of the same name. A name ending in
+  // _backpressure runs its case with a sink that holds m_llr far more than the case asks.
+  task automatic run(string name);
+    case (name)
+      "regs": regs();
+      "soft_reset_hold": begin
+        env.hold_before_soft_reset = 1;
+        script("soft_reset");
+      end
+      "flush_restart": begin
+        env.stale_before_soft_reset = 1;
+        script("soft_reset");
+      end
+      default: begin
+        if (name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure") begin
+          env.extra_backpressure = 1;
+          script(name.substr(0, name.len() - 14));
+        end else script(name);
+      end
+    endcase
+  endtask
+
+  task automatic script(string case_name);
+    if (!env.load_case(case_name)) return;
+    env.run_script();
+  endtask
+
+  // REGISTERS
+  task automatic regs();
+    logic [31:0] build = {16'(env.num_prb), 14'd0, 1'(env.iter_en), 1'(env.lr_en)};
+    logic [11:0] unmapped[7] = '{12'h03C, 12'h054, 12'h058, 12'h05C, 12'h06C, 12'h100, 12'hFFC};
+    logic [11:0] read_only[11] = '{REG_ID, REG_BUILD, REG_STATUS, REG_JOB_LAST, REG_CNT_RE_IN, REG_CNT_RE_OUT,
+                                   REG_CNT_MATRIX, REG_CNT_JOB_DONE, REG_CNT_LLL_CAP, REG_CTX_STATE, REG_JOB_PUSH};
+    logic [11:0] rw_address[8] = '{REG_IRQ_ERR_EN, REG_IRQ_EVT_EN, REG_JOB_PRB, REG_JOB_CFG, REG_JOB_LLL,
+                                   REG_JOB_WIN, REG_JOB_TAG, REG_CTX_ADDR};
+    logic [31:0] rw_mask[8] = '{32'h0000_0FFF, 32'h0000_0001, 32'h01FF_01FF, 32'hF13F_31FF, 32'h0000_00FF,
+                                32'h0000_07FF, 32'h0000_00FF, 32'h0FFF_F3FF};
+    logic [31:0] rw_reset[8] = '{0, 0, 0, 0, 16, 0, 0, 0};
+    logic [31:0] read_only_value[11];
+
+    // RESET VALUES
+    host.read_check(REG_ID, ID_VALUE, '1, RESP_OKAY, "ID");
+    host.read_check(REG_BUILD, build, '1, RESP_OKAY, "BUILD");
+    host.read_check(REG_CTRL, 0, '1, RESP_OKAY, "CTRL");
+    host.read_check(REG_STATUS, 32'h4, '1, RESP_OKAY, "STATUS");
+    host.read_check(REG_ERROR, 0, '1, RESP_OKAY, "ERROR");
+    host.read_check(REG_EVENT, 0, '1, RESP_OKAY, "EVENT");
+    host.read_check(REG_JOB_PUSH, 0, '1, RESP_OKAY, "JOB_PUSH");
+    host.read_check(REG_JOB_LAST, 0, '1, RESP_OKAY, "JOB_LAST");
+    for (int i = 0; i < 5; i++) host.read_check(REG_CNT_RE_IN + 12'(4 * i), 0, '1, RESP_OKAY, "counter");
+    foreach (rw_address[i]) host.read_check(rw_address[i], rw_reset[i], '1, RESP_OKAY, "reset value");
+    host.read_check(REG_CTX_STATE, CTX_FREE, 32'h3, RESP_OKAY, "CTX_STATE of bank 0 PRB 0");
+    host.write_check(REG_CTX_ADDR, (32'h1 << 9) | 32'(env.num_prb - 1));
+    host.read_check(REG_CTX_STATE, CTX_FREE, 32'h3, RESP_OKAY, "CTX_STATE of bank 1 last PRB");
+    if (env.sys.irq !== 1'b0) fail("irq high after reset");
+
+    // READ-WRITE FIELDS
+    foreach (rw_address[i]) begin
+      host.write_check(rw_address[i], 32'hFFFF_FFFF);
+      host.read_check(rw_address[i], rw_mask[i], '1, RESP_OKAY, "after writing ones");
+      host.write_check(rw_address[i], 32'h5A5A_A5A5);
+      host.read_check(rw_address[i], 32'h5A5A_A5A5 & rw_mask[i], '1, RESP_OKAY, "after writing a pattern");
+      host.write_check(rw_address[i], 32'h0000_0000, 4'b0101);
+      host.read_check(rw_address[i], 32'h5A00_A500 & rw_mask[i], '1, RESP_OKAY, "after a write of bytes 0 and 2");
+      host.write_check(rw_address[i], 32'hFFFF_FFFF, 4'b1000);
+      host.read_check(rw_address[i], 32'hFF00_A500 & rw_mask[i], '1, RESP_OKAY, "after a write of byte 3");
+      host.write_check(rw_address[i], rw_reset[i]);
+    end
+    host.write_check(REG_CTRL, 32'hFFFF_FFFC);
+    host.read_check(REG_CTRL, 0, '1, RESP_OKAY, "CTRL after a write without its action bits");
+    host.read_check(REG_STATUS, 32'h4, '1, RESP_OKAY, "STATUS after writing CTRL");
+
+    // READ-ONLY REGISTERS
+    foreach (read_only[i]) host.read_value(read_only[i], read_only_value[i]);
+    foreach (read_only[i]) begin
+      if (read_only[i] == REG_JOB_PUSH) continue;
+      host.write_check(read_only[i], 32'hFFFF_FFFF);
+      host.read_check(read_only[i], read_only_value[i], '1, RESP_OKAY, "after a write to a read-only register");
+    end
+    host.read_check(REG_STATUS, 32'h4, '1, RESP_OKAY, "STATUS");
+
+    // UNMAPPED ADDRESSES
+    foreach (unmapped[i]) begin
+      host.read_check(unmapped[i], 0, '1, RESP_SLVERR, "unmapped");
+      host.write_check(unmapped[i], 32'hFFFF_FFFF, 4'hF, RESP_SLVERR);
+      host.read_check(unmapped[i], 0, '1, RESP_SLVERR, "unmapped after a write");
+    end
+    host.read_check(REG_ERROR, 0, '1, RESP_OKAY, "ERROR after unmapped accesses");
+
+    same_cycle_read_write();
+    descriptor_errors();
+    error_w1c_and_irq();
+    table_full();
+  endtask
+
+  // A read and a write of one register accepted together: the read returns the old value.
+  task automatic same_cycle_read_write();
+    logic [31:0] data;
+    logic [1:0] read_response;
+    logic [1:0] write_response;
+    host.write_check(REG_JOB_TAG, 32'h11);
+    fork
+      host.write(REG_JOB_TAG, 32'h22, 4'hF, write_response, 0, 0);
+      host.read(REG_JOB_TAG, data, read_response, 0);
+    join
+    if (write_response !== RESP_OKAY || read_response !== RESP_OKAY) fail("JOB_TAG read and write not OKAY");
+    note($sformatf("JOB_TAG read taken at cycle %0d, write at cycle %0d, read gave 0x%02h", host.last_ar_cycle,
+                   host.last_write_accept_cycle, data));
+    if (host.last_ar_cycle <= host.last_write_accept_cycle && data !== 32'h11)
+      fail($sformatf("JOB_TAG read taken with or before the write gave 0x%08h, expected the old 0x11", data));
+    if (data !== 32'h11 && data !== 32'h22) fail($sformatf("JOB_TAG read 0x%08h during a write", data));
+    host.read_check(REG_JOB_TAG, 32'h22, '1, RESP_OKAY, "JOB_TAG after the write");
+    host.write_check(REG_JOB_TAG, 0);
+  endtask
+
+  function automatic job_entry_t valid_job();
+    job_entry_t entry;
+    entry.prb = {7'd0, 9'd1, 7'd0, 9'd0};
+    entry.cfg = {4'd1, 3'd0, 1'b0, 2'd0, 2'd0, 4'd4, 2'd0, 2'd1, 3'd0, 5'd4, 4'd2};
+    entry.tag = 8'h5C;
+    return entry;
+  endfunction
+
+  task automatic expect_push(job_entry_t entry, logic [31:0] error, string what);
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic [31:0] last_before;
+    host.status(status_before);
+    host.read_value(REG_JOB_LAST, last_before);
+    host.push(entry);
+    host.read_check(REG_ERROR, error, '1, RESP_OKAY, what);
+    host.status(status_after);
+    if (error != 0) begin
+      if (status_after[25:16] != status_before[25:16]) fail($sformatf("%s: job count changed", what));
+      host.read_check(REG_JOB_LAST, last_before, '1, RESP_OKAY, {what, ": JOB_LAST"});
+      host.write_check(REG_ERROR, error);
+      host.read_check(REG_ERROR, 0, '1, RESP_OKAY, {what, ": ERROR after clearing"});
+    end else begin
+      if (status_after[25:16] != status_before[25:16] + 1) fail($sformatf("%s: job count did not grow", what));
+      host.read_check(REG_JOB_LAST, 32'h8000_0000, 32'h8000_0000, RESP_OKAY, {what, ": JOB_LAST"});
+    end
+  endtask
+
+  task automatic descriptor_errors();
+    job_entry_t entry;
+    logic [31:0] invalid = 32'(1 << ERR_DESC_INVALID);
+    int prb_counts[$] = '{0, 2, 1};
+    int first_prbs[$] = '{0, env.num_prb - 1, env.num_prb};
+
+    foreach (prb_counts[i]) begin
+      entry = valid_job();
+      entry.prb[24:16] = 9'(prb_counts[i]);
+      entry.prb[8:0] = 9'(first_prbs[i]);
+      expect_push(entry, invalid, $sformatf("first PRB %0d, %0d PRBs", first_prbs[i], prb_counts[i]));
+    end
+    for (int field = 0; field < 9; field++) begin
+      entry = valid_job();
+      case (field)
+        0: entry.cfg[31:28] = 0;  // symbols
+        1: entry.cfg[31:28] = 15;
+        2: entry.cfg[3:0] = 0;  // layers
+        3: entry.cfg[3:0] = 9;
+        4: entry.cfg[8:4] = 0;  // ports
+        5: entry.cfg[8:4] = 17;
+        6: entry.cfg[19:16] = 0;  // K
+        7: entry.cfg[19:16] = 9;
+        default: entry.cfg[21:20] = 3;  // pass type
+      endcase
+      expect_push(entry, invalid, $sformatf("JOB_CFG 0x%08h", entry.cfg));
+    end
+    entry = valid_job();
+    entry.cfg[3:0] = 5;
+    entry.cfg[8:4] = 4;
+    expect_push(entry, invalid, "more layers than ports");
+    if (!env.iter_en) begin
+      for (int pass = 1; pass <= 2; pass++) begin
+        entry = valid_job();
+        entry.cfg[21:20] = 2'(pass);
+        expect_push(entry, invalid, $sformatf("pass type %0d without the iterative pass", pass));
+      end
+    end
+    entry = valid_job();
+    host.write_check(REG_JOB_WIN, 2048 - 12);
+    entry.cfg[21:20] = 2'd1;
+    entry.prb[24:16] = 1;
+    entry.cfg[31:28] = 2;
+    expect_push(entry, invalid, "store window past 2048 REs");
+    host.write_check(REG_JOB_WIN, 0);
+    host.read_check(REG_STATUS, 32'h4, '1, RESP_OKAY, "STATUS after rejected pushes");
+  endtask
+
+  task automatic error_w1c_and_irq();
+    job_entry_t entry = valid_job();
+    entry.cfg[3:0] = 0;
+    host.write_check(REG_IRQ_ERR_EN, 32'h1);
+    repeat (2) @(posedge env.sys.clk);
+    if (env.sys.irq !== 1'b0) fail("irq high with an enable and no error");
+    host.push(entry);
+    host.read_check(REG_ERROR, 32'h1, '1, RESP_OKAY, "DESC_INVALID");
+    if (env.sys.irq !== 1'b1) fail("irq low with DESC_INVALID set and enabled");
+    host.write_check(REG_ERROR, 32'h0);
+    host.read_check(REG_ERROR, 32'h1, '1, RESP_OKAY, "ERROR after writing 0");
+    host.write_check(REG_ERROR, 32'hFFFF_FFFE);
+    host.read_check(REG_ERROR, 32'h1, '1, RESP_OKAY, "ERROR after writing 1 to other bits");
+    host.write_check(REG_ERROR, 32'h1, 4'b0010);
+    host.read_check(REG_ERROR, 32'h1, '1, RESP_OKAY, "ERROR after a write with byte 0 not strobed");
+    host.write_check(REG_IRQ_ERR_EN, 32'h0);
+    repeat (2) @(posedge env.sys.clk);
+    if (env.sys.irq !== 1'b0) fail("irq high with the enable cleared");
+    host.write_check(REG_IRQ_ERR_EN, 32'h1);
+    repeat (2) @(posedge env.sys.clk);
+    if (env.sys.irq !== 1'b1) fail("irq low after the enable was set again");
+    host.write_check(REG_ERROR, 32'h1);
+    host.read_check(REG_ERROR, 32'h0, '1, RESP_OKAY, "ERROR after W1C");
+    repeat (2) @(posedge env.sys.clk);
+    if (env.sys.irq !== 1'b0) fail("irq high after ERROR was cleared");
+    host.write_check(REG_IRQ_ERR_EN, 32'h0);
+    host.read_check(REG_EVENT, 0, '1, RESP_OKAY, "EVENT");
+  endtask
+
+  // Fills the job table with jobs whose beats are never sent, then empties it by soft reset.
+  task automatic table_full();
+    job_entry_t entry = valid_job();
+    logic [31:0] status;
+    logic [31:0] value;
+    entry.prb = {7'd0, 9'd1, 7'd0, 9'(env.num_prb - 1)};
+    entry.cfg = {4'd14, 3'd0, 1'b1, 2'd0, 2'd0, 4'd8, 2'd0, 2'd3, 3'd0, 5'd8, 4'd8};
+    expect_push(entry, 0, "boundary job");
+    host.read_check(REG_JOB_PRB, entry.prb, '1, RESP_OKAY, "JOB_PRB kept after a push");
+    host.read_check(REG_JOB_CFG, entry.cfg, '1, RESP_OKAY, "JOB_CFG kept after a push");
+    host.read_check(REG_JOB_TAG, entry.tag, '1, RESP_OKAY, "JOB_TAG kept after a push");
+    for (int i = 1; i < env.job_depth; i++) host.write_check(REG_JOB_PUSH, 32'h0);
+    host.read_check(REG_ERROR, 0, '1, RESP_OKAY, "ERROR with the table just full");
+    host.status(status);
+    if (status[25:16] != 10'(env.job_depth) || !status[3] || status[2])
+      fail($sformatf("STATUS 0x%08h with %0d jobs queued", status, env.job_depth));
+    host.read_value(REG_JOB_LAST, value);
+    if (!value[31]) fail("JOB_LAST[31] clear after accepted pushes");
+    expect_push(entry, 32'(1 << ERR_TABLE_FULL), "push into a full table");
+
+    // SOFT RESET EMPTIES THE TABLE
+    host.write_check(REG_IRQ_EVT_EN, 32'h1);
+    host.write_check(REG_CTX_ADDR, 32'h0000_0205);
+    env.soft_reset_to_flush();
+    host.push(entry);
+    host.read_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED), '1, RESP_OKAY, "push while flushing");
+    host.write_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED));
+    env.restart();
+    host.read_check(REG_JOB_PRB, entry.prb, '1, RESP_OKAY, "JOB_PRB kept by the soft reset");
+    host.read_check(REG_JOB_CFG, entry.cfg, '1, RESP_OKAY, "JOB_CFG kept by the soft reset");
+    host.read_check(REG_IRQ_EVT_EN, 32'h1, '1, RESP_OKAY, "IRQ_EVT_EN kept by the soft reset");
+    host.read_check(REG_CTX_ADDR, 32'h0000_0205, '1, RESP_OKAY, "CTX_ADDR kept by the soft reset");
+    host.read_check(REG_ERROR, 0, '1, RESP_OKAY, "ERROR after restart");
+    host.read_check(REG_EVENT, 0, '1, RESP_OKAY, "EVENT after restart");
+    host.read_check(REG_CNT_JOB_DONE, 0, '1, RESP_OKAY, "CNT_JOB_DONE after restart");
+  endtask
+
+endclass
