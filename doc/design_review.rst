@@ -24,7 +24,7 @@ First review
      - A tree stage that computes the center, rounding, residual, square and metric after its last parent arrives takes 14 cycles, so the tree alone needs about 228 cycles against 224 end to end.
      - serious
      - Paths carry normalized SIC centers, the store holds diagonal-normalized rows and R_ii^2, and every expanded child precomputes what its own children need. A stage is 7 plus at most 4 cycles and the RE path is budgeted at 209.
-     - Per-stage latency assertion in the tree checker, ``unit_kbest``, and the latency figure of ``top_throughput``.
+     - Per-stage latency assertion in the tree checker, ``unit_kbest``, and the latency of every RE in ``top_latency_resident`` against 224 cycles.
    * - DR3
      - Dense packing at one layer QPSK puts 16 REs in one beat, so the first waits 60 cycles. At 8 layers 64-QAM a pause on s_re holds an RE's last beat without limit.
      - serious
@@ -59,7 +59,7 @@ First review
      - A rejoin that emits one candidate per cycle adds 4 cycles per RE at K = 8, so the lanes back up.
      - minor
      - The rejoin emits one list every 4 cycles and the LLR unit takes two candidates per cycle.
-     - ``top_throughput``
+     - ``top_throughput_full`` (4.000 cycles per RE)
    * - DR10
      - With 25 CORDIC engines the QR takes one row per 21 cycles, and the array needs 450 to 510 cycles against its 440.
      - minor
@@ -69,12 +69,12 @@ First review
      - A 256-bit Q port is read 33 of every 48 cycles by the rotation unit, so a context write takes 99 to 132 cycles.
      - minor
      - The rotation field memory is 512 bits wide and holds Q1^H as complex words, so a run reads 9 beats in 48 cycles.
-     - Context preparation latency measured by the top-level checker in ``top_throughput``.
+     - Context preparation latency measured through CTX_STATE in ``top_latency_resident``, with the rotation loads running at full rate in ``top_throughput_full``.
    * - DR12
      - Consumer caches loaded at admission need 6 entries for the LLR unit, or admission slips to 88.5 M RE/s.
      - minor
      - Loads are triggered just in time along the pipe, with two entries per consumer.
-     - ``top_throughput`` and the load-window assertions of the rotation, tree and LLR checkers.
+     - ``top_throughput_full`` and the load-window assertions of the rotation, tree and LLR checkers.
    * - DR13
      - With a saturated reciprocal, a start window of round(c) plus or minus one misses the true minimizer.
      - minor
@@ -97,7 +97,7 @@ Second review
      - The extended channel adds sigma^2 times the squared norm of s to every candidate metric. At one layer, one port, h = 1 and 16-QAM with the I sample midway between two levels, the max-log LLR of b2 is 0, but the plan gives +0.8.
      - serious
      - The LLR unit subtracts the regularization term from each candidate metric before the minima (numerics note, LLR step 2).
-     - ``top_llr_bias`` checked bit-exact, and the model test of the midway case.
+     - ``top_llr_bias`` checked bit-exact, and the model test ``test_llr_bias`` of the midway case.
    * - SR2
      - A source presents job A's last s_re beat with TREADY low when the host starts a soft reset. The stale beat is taken as job B's first beat, and every later job is one packet behind.
      - serious
@@ -112,7 +112,7 @@ Second review
      - With the last parent at cycle 7, the serial path from center update to metric takes 6 cycles where 4 are budgeted, so the tree takes 195 cycles and the RE path 239.
      - serious
      - Each parent carries what its children need, so only the compare and select loop and the last adds remain after the last parent.
-     - Per-stage latency assertion of the tree checker and the latency figure of ``top_throughput``.
+     - Per-stage latency assertion of the tree checker and the latency of every RE in ``top_latency_resident``.
    * - SR5
      - A store job truncated by an early TLAST leaves the window entries of its erased REs from an older transport block, and a later rescore outputs confident LLRs from them.
      - serious
