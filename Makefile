@@ -36,6 +36,7 @@ SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
 include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
 include dv/unit/kbest/unit.mk
+include dv/mutants/mutants.mk
 
 MODEL_TESTS ?= model accuracy
 TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)

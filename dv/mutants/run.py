@@ -92,20 +92,22 @@ def run_test(test, work, timeout, make):
 
 
 def prove(row, folder, eqy):
-    # An equivalence script in eqy/ID.eqy compares the unit before and after the fault.
-    script = Path("dv/mutants/eqy") / f"{row['id']}.eqy"
-    if not script.exists():
+    # An equivalence script in eqy/ID.eqy compares the unit in rtl/ ({gold}) with its faulty copy ({gate}).
+    template = Path("dv/mutants/eqy") / f"{row['id']}.eqy"
+    if not template.exists():
         return None
-    work = folder / row["id"] / "eqy"
-    work.mkdir(parents=True, exist_ok=True)
-    if not apply(row, work.parent):
+    work = folder / row["id"]
+    if not apply(row, work):
         return "line-gone", "old text not found on its line"
-    output = subprocess.run([eqy, "-f", str(script.resolve()), "-d", str((work / "run").resolve()), "-f"],
-                            cwd=work.parent, capture_output=True, text=True)
+    script = work / "equivalence.eqy"
+    script.write_text(template.read_text().replace("{gold}", str(Path("rtl").resolve()))
+                      .replace("{gate}", str((work / "rtl").resolve())))
+    output = subprocess.run([eqy, "-f", "-j", "4", "-d", str((work / "eqy").resolve()), str(script.resolve())],
+                            cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(output.stdout + output.stderr)
-    if output.returncode == 0 and re.search(r"Successfully proved designs equivalent", output.stdout):
-        return "equivalent", "eqy proved the mutated unit equivalent"
-    return "not-killed", "eqy could not prove equivalence"
+    if output.returncode == 0 and "Successfully proved designs equivalent" in output.stdout:
+        return "equivalent", "eqy proved the unit with the fault equivalent to the unit without it"
+    return "not-killed", "eqy did not prove equivalence, see eqy.log"
 
 
 def run_row(row, args, waivers):
@@ -160,7 +162,7 @@ def main():
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, test, evidence, elapsed in pool.map(lambda row: run_row(row, args, waivers), rows):
-            results.append((row["id"], outcome, test, f"{elapsed:.0f}", evidence[:200]))
+            results.append((row["id"], outcome, test, f"{elapsed:.0f}", evidence))
             print(f"{row['id']} {test} {outcome} ({elapsed:.0f} s): {evidence[:120]}", flush=True)
 
     Path(args.results).parent.mkdir(parents=True, exist_ok=True)

@@ -5,7 +5,7 @@ TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back ran
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
   re_late_last ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps throughput \
   throughput_full latency_resident llr_bias
-TB_OWN_TESTS := regs soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
+TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TOP_TESTS ?= $(TB_OWN_TESTS) $(TB_CASES)
 
@@ -17,6 +17,7 @@ TB_MODEL_SOURCES := $(wildcard $(TB_MODEL_DIR)/tgl_model/*.py)
 # Tests that replay another case under different testbench behaviour
 TB_CASE_OF_soft_reset_hold := soft_reset
 TB_CASE_OF_flush_restart := soft_reset
+TB_CASE_OF_status_wait := single_layer_qpsk
 tb_case_of = $(or $(TB_CASE_OF_$(1)),$(patsubst %_backpressure,%,$(1)))
 
 $(foreach test,$(filter-out regs,$(TOP_TESTS)),\

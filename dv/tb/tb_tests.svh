@@ -20,6 +20,7 @@ class tb_tests;
         env.stale_before_soft_reset = 1;
         script("soft_reset");
       end
+      "status_wait": status_wait();
       default: begin
         if (name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure") begin
           env.extra_backpressure = 1;
@@ -32,6 +33,23 @@ class tb_tests;
   task automatic script(string case_name);
     if (!env.load_case(case_name)) return;
     env.run_script();
+  endtask
+
+  // WAIT STATUS
+  // After a few finished jobs, a pushed job whose matrices have not come must show that it waits on s_ch.
+  task automatic status_wait();
+    logic [31:0] value;
+    bit seen = 0;
+    script("single_layer_qpsk");
+    host.write_check(REG_JOB_PRB, 32'h0001_0000);
+    host.write_check(REG_JOB_CFG, 32'h1001_1011);
+    host.write_check(REG_JOB_TAG, 32'h77);
+    host.write_check(REG_JOB_PUSH, 32'h1);
+    for (int poll = 0; poll < 20 && !seen; poll++) begin
+      host.status(value);
+      seen = (value[6:4] == 3'd1);
+    end
+    if (!seen) fail($sformatf("STATUS waits on %0d with a job short of its matrices, expected 1 (s_ch)", value[6:4]));
   endtask
 
   // REGISTERS
