@@ -48,6 +48,7 @@ report_design_area > $out/area.rpt
 report_cell_usage >> $out/area.rpt
 report_memories >> $out/area.rpt
 report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 20 > $out/timing.rpt
 report_wns >> $out/timing.rpt
 report_tns >> $out/timing.rpt
