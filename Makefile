@@ -37,6 +37,7 @@ include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
 include dv/unit/kbest/unit.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 MODEL_TESTS ?= model accuracy
 TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
