@@ -1,0 +1,43 @@
+# proof: bounded, smtbmc yices, depth 26
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 26
+cover: mode cover
+cover: depth 26
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_ram_sp.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
+prep -top tgl_order_formal
+# Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast
+splitnets -driver -format __
+setattr -unset hdlname
+select -set coi t:$check %ci*
+delete @coi %n
+opt_clean
+
+[files]
+pkg/tgl_pkg.sv
+rtl/tgl_job_if.sv
+rtl/tgl_ctx_re_if.sv
+rtl/tgl_re_if.sv
+rtl/tgl_res_if.sv
+rtl/tgl_credit_if.sv
+rtl/tgl_ctl_if.sv
+rtl/tgl_evt_if.sv
+rtl/tgl_ram_sp.sv
+rtl/tgl_ingress_re.sv
+rtl/tgl_egress.sv
+formal/tgl_order_formal.sv
