@@ -6,3 +6,8 @@ rtl/tgl_rot_check.sv
 rtl/tgl_kbest_check.sv
 rtl/tgl_llr_check.sv
 rtl/tgl_egress_check.sv
+formal/tgl_egress_sva.sv
+formal/tgl_ingress_re_sva.sv
+formal/tgl_ctx_state_sva.sv
+formal/tgl_job_table_sva.sv
+formal/tgl_order_sva.sv
