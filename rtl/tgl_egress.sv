@@ -162,15 +162,16 @@ module tgl_egress
   assign load = (!m_llr_tvalid_q || m_llr_tready) && !draining;
   assign load_re = load && hold_valid;
 
-  assign fetch = !pack_valid && write_ptr != fetch_ptr && !fetch_return &&
-      (!hold_valid || (load_re && hold_end)) && !draining;
+  // The hold register takes a new RE when it is empty or its last beat loads now, and no fetch is due.
+  logic hold_open;
+
+  assign hold_open = !fetch_return && (!hold_valid || (load_re && hold_end)) && !draining;
+  assign fetch = !pack_valid && write_ptr != fetch_ptr && hold_open;
 
   // An RE that finds the buffer empty and the hold register free goes straight into the hold register.
   // It is still written to the buffer, and the fetch pointer steps past it, which saves the two cycles of
   // the buffer round trip on the latency path.
-
-  assign bypass = pack_valid && write_ptr == fetch_ptr && !fetch_return &&
-      (!hold_valid || (load_re && hold_end)) && !draining;
+  assign bypass = pack_valid && write_ptr == fetch_ptr && hold_open;
 
   always_ff @(posedge clk) begin
     if (reset) begin
