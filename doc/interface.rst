@@ -67,7 +67,7 @@ RE stream (s_re)
     Each RE is two beats: ports 0 to 7 in the first and ports 8 to 15 in the second, port ``k`` in entry ``k mod 8``. Ports at or above the job's port count are ignored. A job's REs are sent in the order symbol, then subcarrier ascending over the job's PRBs, so the 12 REs of a PRB are consecutive. ``tlast`` is high on the second beat of the job's last RE.
 
 A priori stream (s_apr)
-    Used only by rescore jobs of the iterative pass. It carries the LLRs of the job's REs in the same packing as ``m_llr``, with ``tlast`` on the job's last beat.
+    Used only by rescore jobs of the iterative pass. It carries the a priori LLRs of the job's REs in NR layer order, in the packing of ``m_llr`` (see Store and rescore jobs), with ``tlast`` on the job's last beat.
 
 LLR stream (m_llr)
     Every RE starts on a new beat. Its ``L * Qm`` LLRs follow in NR order, layer-major with ``Qm`` bits per layer, byte ``n`` of the RE at ``tdata[8n+7:8n]`` of its first beat for ``n < 32`` and of its second beat otherwise. An RE takes one beat when ``L * Qm <= 32`` and two beats otherwise. ``tkeep`` marks the bytes that hold LLRs. ``tlast`` is high on the last beat of a job, and ``tuser[7:0]`` carries the job's tag on every beat. ``tuser[8]`` is described under Errors. The LLRs are signed, in quarters of a nat, and a positive value favours bit 0. Layers are in the NR layer order of the channel matrix, so the layer permutation of the detector is not visible.
@@ -83,6 +83,13 @@ A detect job consumes ``PRB count`` matrices from s_ch and ``PRB count * 12 * sy
 
 Contexts and banks
     Each matrix is prepared into a context, addressed by the job's bank (0 or 1) and the PRB. A context is FREE, BUSY while it is prepared, or READY. It records the job that owns it. A matrix claims its context only when the context is FREE, so s_ch stalls while an earlier job still owns it. REs of a PRB are detected only with a READY context owned by their own job. When a job's last RE has been detected, every context the job owns returns to FREE. Jobs that follow each other should use alternate banks, because a job on the same bank and PRBs as the one before it waits until that job has finished detection. Reusing a bank is always correct.
+
+Store and rescore jobs
+    In a build with the iterative pass, a detect-and-store job (pass type 1) is a detect job that also writes each RE's candidate list into the candidate window of 2,048 REs, at ``(window base + n) mod 2048`` for its RE ``n`` (numerics note, Candidate window). A rescore job (pass type 2) consumes no matrices and no REs. It reads the window entries ``(window base + n) mod 2048`` for ``n`` below ``PRB count * 12 * symbols``, takes the a priori LLRs of each RE from s_apr, and emits the rescored LLRs of every RE on m_llr, in its place in job order. It needs no context and no bank, so it runs while other jobs prepare and detect in both banks. The layer count, modulation and K of a rescore job's descriptor are ignored: each RE takes them, and its permutation, from its window entry.
+
+    A rescore job starts reading once every earlier store job has written its last entry. A store job is held at RE admission while an earlier rescore job that has not finished reading overlaps its window range (ranges taken modulo 2,048). A store job whose range does not overlap is admitted at once, so a host may run the store of the next transport block while the rescore of the last one waits for its a priori LLRs. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
+
+    An a priori beat carries the LLRs of one RE in the packing of m_llr for the entry's ``L`` and ``Qm`` (one beat when ``L * Qm <= 32``, else two). The bytes above ``L * Qm`` are ignored. ``tlast`` is high on the job's last beat. An early ``tlast`` leaves the missing REs without a priori LLRs. They are output as erasures (every LLR 0, ``tuser[8]`` set), and ``APR_EARLY_LAST`` is set. A late ``tlast`` drops the beats up to and including it and sets ``APR_LATE_LAST``. Both also set ``tuser[8]`` on the job's last beat.
 
 Rules for the host
     * Send a job's matrices and REs only after its push was accepted.
@@ -135,7 +142,21 @@ ERROR
 ``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set.
 
 Context readback
-    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Field 0 is Q1^H (word ``16r + k`` is row ``r``, port ``k``, as a complex word). Field 1 is the tree data (word ``16l + i`` holds ``nr[i][l]`` in ``[15:0]``, and word ``16l + 15`` holds ``r2[l]`` in ``[15:0]`` with zmin in ``[23:16]`` and zmax in ``[31:24]``). Field 2 is the LLR data (word 0 the permutation, word 1 ``sigma^2``, word 2 ``1/sigma^2``). Field 3 is the rotation data (words 0 to 15 the displacement, words 16 to 23 the reciprocals). ``CTX_STATE`` is fetched the same way as field 15, whose only word holds the state in ``[1:0]`` and the owning slot in ``[24:16]``. A read of ``CTX_DATA`` completes once the word has been fetched, which can take up to 64 cycles while detection loads contexts. Readback of a context that is BUSY returns whatever the store holds.
+    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note, each in the low bits of its half or byte, sign-extended where signed.
+
+    =====  ===========================  ================================================================
+    Field  Content                      Words
+    =====  ===========================  ================================================================
+    0      rotation rows ``Q``          ``16r + k`` holds ``Q[r][2k]`` in ``[15:0]`` and ``Q[r][2k+1]`` in ``[31:16]``
+    1      tree data                    ``16l + i`` holds ``nr[i][l]`` in ``[15:0]`` for ``i < l``; ``16l + 15`` holds ``r2[l]`` in ``[15:0]``, ``zmin_l`` in ``[23:16]`` and ``zmax_l`` in ``[31:24]``
+    2      LLR data                     0 the permutation, 1 ``sigma^2``, 2 ``1/sigma^2``; ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
+    3      rotation data                0 to 15 the displacement ``d``, 16 to 31 ``recip_i``
+    4      ``T^-1``                     ``4i + b`` holds ``Tinv[i][4b+m]`` in byte ``m``
+    5      reduction status             0 holds ``swaps`` in ``[7:0]``, CAP in ``[8]``, OVERFLOW in ``[9]``, DEGENERATE in ``[10]``
+    15     state                        0 holds the state in ``[1:0]`` and the owning slot in ``[24:16]``
+    =====  ===========================  ================================================================
+
+    In a build without the reduction, ``T`` reads as the identity, and fields 4 and 5 read as the identity and 0. ``CTX_STATE`` is fetched the same way as field 15. A read of ``CTX_DATA`` completes once the word has been fetched, which can take up to 64 cycles while detection loads contexts. Readback of a context that is BUSY returns whatever the store holds.
 
 Concurrent requests
 -------------------

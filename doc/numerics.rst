@@ -111,27 +111,112 @@ The outputs are:
 
 * ``R`` out: ``sat(rnd(v, 4), 16)`` of every ``R_ij`` part, S5.10;
 * ``Q1^H`` out: ``sat(v, 16)`` of every ``Qs`` part, S1.14 (the same scale);
-* displacement: ``sat(rnd(v, 6), 16)`` of every ``D_i`` part, S7.8, as the real vector ``d`` of 16;
-* reciprocals: ``recip_i = recip(R_ii out, 10, 14, 24)``. A zero diagonal saturates.
+* displacement: ``sat(rnd(v, 6), 16)`` of every ``D_i`` part, S7.8, as the real vector ``d`` of 16.
+
+The array hands its outputs on in real form, which is the form of every later step:
+
+* ``Rr``, the 16 x 16 real ``R`` of the S5.10 codes by the interleaving rule of the conventions, where ``-Im r_ab`` is ``sat(-Im r_ab, 16)``;
+* ``Qr``, 16 real rows of 32 entries with ``Qr[2a][2k] = Re q_ak``, ``Qr[2a][2k+1] = sat(-Im q_ak, 16)``, ``Qr[2a+1][2k] = Im q_ak`` and ``Qr[2a+1][2k+1] = Re q_ak``, where ``q_ak`` is entry ``(a, k)`` of ``Q1^H``. Entry ``2k`` of a row multiplies ``Re y_k`` and entry ``2k+1`` multiplies ``Im y_k``;
+* ``d``, the displacement;
+* ``recip_i = recip(Rr[i][i], 10, 14, 24)`` for the 16 real levels. A zero diagonal saturates.
+
+Without lattice reduction these go to the context store as they are, with ``T = I``.
+
+Lattice reduction
+-----------------
+
+The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes, 16 bits), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
+
+Limits of the job's modulation
+    ``ZSUM = 127, 63, 31, 15`` for QPSK, 16-, 64- and 256-QAM (``floor(127 / zmax)`` of ``Omega'``). ``RHO2_MIN = 2^10`` (``rho^2`` of ``2^-10``).
+
+Size reduction of column ``k`` by column ``j`` (``j < k``)
+    1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``.
+    2. Nothing changes when ``mu = 0``.
+    3. The update is ``R[i][k] -= mu R[i][j]`` for ``i <= j``, ``T[i][k] -= mu T[i][j]`` for every ``i``, and ``Tinv[j][m] += mu Tinv[k][m]`` for every ``m``.
+    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves ``[-32768, 32767]``, when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``, or when ``sum over m of |Tinv[j][m]|`` exceeds ``ZSUM``. An update that overflows is not made.
+
+Swap of columns ``k-1`` and ``k``
+    With ``a = R[k-1][k]``, ``c = R[k][k]`` and ``b = R[k-1][k-1]``:
+
+    1. ``rho2 = a^2 + c^2`` (fraction 20).
+    2. ``w = invsqrt(rho2)``, U5.18 in 24 bits.
+    3. ``cg = sat(rnd(a * w, 14), 16)`` and ``sg = sat(rnd(c * w, 14), 16)``, S1.14.
+    4. Columns ``k-1`` and ``k`` of ``R`` and of ``T`` are exchanged, and rows ``k-1`` and ``k`` of ``Tinv``.
+    5. Rows ``k-1`` and ``k`` are rotated. For every pair ``(x, y)`` of row ``k-1`` and row ``k`` entries in the same column, ``x' = sat(rnd(cg x + sg y, 14), 16)`` and ``y' = sat(rnd(sg x - cg y, 14), 16)``. This applies to the ``R`` columns ``k-1 .. n-1``, to all 32 columns of ``Q`` and to ``d`` (``x = d[k-1]``, ``y = d[k]``).
+    6. ``R[k][k-1]`` is set to 0.
+    7. ``recip_(k-1)`` and ``recip_k`` are recomputed from the new diagonal.
+
+    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative.
+
+Inverse square root ``invsqrt(v)``, for ``v >= RHO2_MIN``
+    A shift-and-add normalization of the CORDIC family.
+
+    1. ``p`` is the index of the leading one of ``v``. ``s = 31 - p``, less 1 when odd, so ``s`` is even and ``m = v << s`` lies in ``[2^30, 2^32)``.
+    2. ``x = m`` and ``y = 2^22``. For ``i = 1 .. 20`` in order: ``t = x + (x >> (i-1)) + (x >> 2i)``; when ``t < 2^32``, ``x = t`` and ``y = y + (y >> i)``.
+    3. The result is ``usat(rnd(y, 10 - s/2), 24)``.
+
+    ``y`` approaches ``2^22 / sqrt(m / 2^32)``, so the result is ``2^18 / sqrt(v / 2^20)``.
+
+The loop
+    ``k = 1`` and ``swaps = 0``. While ``k < n``:
+
+    1. Size reduction of column ``k`` by column ``k-1``. If it overflows, the loop ends with status OVERFLOW.
+    2. The Lovasz test with ``delta = 3/4``: a swap is due when ``3 R[k-1][k-1]^2 > 4 (R[k-1][k]^2 + R[k][k]^2)``, in exact integers.
+    3. No swap due: ``k = k + 1``.
+    4. Swap due and ``swaps`` equal to the job's cap: the loop ends with status CAP.
+    5. Swap due and ``R[k-1][k]^2 + R[k][k]^2 < RHO2_MIN``: the loop ends with status DEGENERATE. The swap is not made, because its rotation would wipe two rows.
+    6. Otherwise the swap is made, ``swaps = swaps + 1`` and ``k = max(k - 1, 1)``.
+
+    With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` times.
+
+Final size reduction
+    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made, and the final size reduction stops there with status OVERFLOW (set in addition to a status from the loop).
+
+Status
+    ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
+
+Outputs
+    ``R``, ``Q``, ``d``, ``recip``, ``T``, ``Tinv`` and the status. ``T Tinv = I`` holds exactly and ``det T = +-1`` after every step, because every update is an exact elementary integer operation applied to both.
+
+Tolerances that verification uses
+    Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
+
+    * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless OVERFLOW;
+    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP, OVERFLOW or DEGENERATE;
+    * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|)`` entry by entry, with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it.
+
+Bounds
+------
+
+With the reduction, for each level ``l < n`` and the job's ``Omega' = [wmin, wmax]``:
+
+* ``zmin_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmin : Tinv[l][j] wmax)``;
+* ``zmax_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmax : Tinv[l][j] wmin)``.
+
+The row sum limit keeps both in ``[-127, 127]``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
 
 Context store
 -------------
 
-The store derives the tree fields from the array outputs when it writes a context:
+The store derives the tree fields from the final ``R`` and reciprocals when it writes a context:
 
-* ``nr[i][l] = sat(rnd(Rreal[i][l] * recip_(i/2), 13), 16)`` for ``i < l`` (S4.11), where ``Rreal`` is the real ``R`` of S5.10 codes and ``i/2`` is integer division;
-* ``r2[l] = usat(rnd(Rd_(l/2)^2, 12), 16)`` (U8.8), where ``Rd`` is the diagonal code;
-* the bounds are ``Omega'`` of the job's modulation for every level.
+* ``nr[i][l] = sat(rnd(R[i][l] * recip_i, 13), 16)`` for ``i < l`` (S4.11);
+* ``r2[l] = usat(rnd(R[l][l]^2, 12), 16)`` (U8.8);
+* the bounds of the section above.
 
 Rotation
 --------
 
-For an RE with ports ``P`` and modulation ``g = G_MOD``:
+For an RE with ports ``P`` and modulation ``g = G_MOD``, and ``u`` the real vector of 32 with ``u[2k] = Re y_k`` and ``u[2k+1] = Im y_k`` for ``k < P`` and 0 otherwise:
 
-1. ``acc_r = sum over k < P of Q1H[r][k] * y_k`` for each complex row ``r``, exact (fraction 25).
-2. ``t = rnd(acc * g, 30)`` on each part, giving fraction 8.
-3. ``yhat[i] = sat(t_i + (d[i] >> 1), 16)`` for the real dimension ``i``.
-4. ``c[i] = sat(rnd(yhat[i] * recip_(i/2), 14), 16)``, the initial centers (S7.8).
+1. ``acc_r = sum over m of Q[r][m] * u[m]`` for each real row ``r``, exact (fraction 25).
+2. ``t_r = rnd(acc_r * g, 30)``, giving fraction 8.
+3. ``yhat[r] = sat(t_r + (d[r] >> 1), 16)``.
+4. ``c[r] = sat(rnd(yhat[r] * recip_r, 14), 16)``, the initial centers (S7.8).
+
+Without the reduction these are the sums of the complex rows of ``Q1^H``, exactly.
 
 Tree search
 -----------
@@ -158,12 +243,13 @@ LLR
 
 For each valid candidate of an RE with ``L`` layers and modulation of ``Qm`` bits:
 
-1. ``v_i = 2 z_i - 1`` for ``i < 2L``, clamped to ``[-(sqrt(M)-1), sqrt(M)-1]``.
-2. The corrected metric is ``m' = metric - ((sigma2 * S) >> 10)`` with ``S`` the sum of ``(2 z_i - 1)^2`` over ``i < 2L`` before clamping. It removes the regularization term ``sigma^2 |s|^2`` that the extended channel adds to every metric.
-3. Bits come from the per-dimension Gray labels below. Real dimension ``2k`` carries bits ``b0, b2, ..`` and ``2k+1`` carries ``b1, b3, ..`` of sorted layer ``k``.
-4. For each bit, ``min0`` and ``min1`` are the smallest ``m'`` over the candidates with that bit 0 or 1.
-5. The scale is ``SC = usat((inv_s2 * FOUR_A2) >> 14, 32)``, U16.16 and four times ``4a^2/sigma^2``.
-6. With both minima present, ``LLR = sat(rnd((min1 - min0) * SC, 22), 8)`` further limited to ``[-127, 127]``. When no candidate has bit value 1, LLR is ``+127``, and when none has value 0, ``-127``.
+1. The back-transform ``x_i = sum over j < 2L of T[i][j] z_j`` for ``i < 2L``, exact. Without the reduction ``x = z``.
+2. ``e_i = sat(2 x_i - 1, 9)``, and ``v_i`` is ``e_i`` clamped to ``[-(sqrt(M)-1), sqrt(M)-1]``.
+3. The corrected metric is ``m' = metric - ((sigma2 * S) >> 10)`` with ``S`` the sum of ``e_i^2`` over ``i < 2L``. It removes the regularization term ``sigma^2 |s|^2`` that the extended channel adds to every metric.
+4. Bits come from the labels of ``v_i`` below. Real dimension ``2k`` carries bits ``b0, b2, ..`` and ``2k+1`` carries ``b1, b3, ..`` of sorted layer ``k``.
+5. For each bit, ``min0`` and ``min1`` are the smallest ``m'`` over the candidates with that bit 0 or 1.
+6. The scale is ``SC = usat((inv_s2 * FOUR_A2) >> 14, 32)``, U16.16 and four times ``4a^2/sigma^2``.
+7. With both minima present, ``LLR = sat(rnd((min1 - min0) * SC, 22), 8)`` further limited to ``[-127, 127]``. When no candidate has bit value 1, LLR is ``+127``, and when none has value 0, ``-127``.
 
 A positive LLR favours bit 0. An erased RE gives LLR 0 for every bit.
 
@@ -181,3 +267,27 @@ QPSK        -1: 1, +1: 0
 ==========  ==============================================================================
 
 These are the labels of the NR symbol mapper (TS 38.211, section 5.1), where each dimension is ``(1-2b0)(2^(m-1) - (1-2b2)(2^(m-2) - ...))`` with ``m`` bits.
+
+Candidate window
+----------------
+
+A store job writes, for each of its REs, one window entry at ``(window base + RE index) mod 2048``:
+
+* for each of the ``K`` candidate positions in list order: a valid flag, the bits of every sorted layer (``L * Qm`` bits, as in LLR step 4), and ``D = usat(m' - m'_best, 24)``, where ``m'_best`` is the smallest ``m'`` of the RE's valid candidates;
+* the LLR scale ``SC`` of the RE, the permutation, ``L``, the modulation and ``K``;
+* the erasure mark, set for an RE that the store job output as an erasure. Such an entry carries no list.
+
+The store job's own LLRs are computed as for a detect job.
+
+Rescoring
+---------
+
+A rescore job reads the entries ``(window base + n) mod 2048`` for its REs ``n`` in order, and for each the a priori LLRs ``A`` (8-bit, signed, quarters of a nat, positive favouring 0) from s_apr in NR layer order. ``A`` of sorted layer ``k`` is taken from NR layer ``perm[k]`` of the entry. It computes the extrinsic list LLR of the reference on the fixed-point design of iterative LR-aided K-best detection (section 2.3), with our sign convention:
+
+1. For each valid candidate ``c`` and bit ``i``, ``s_ci = +1`` when the bit is 0 and ``-1`` when it is 1, and ``P_c = min(D_c * SC, 2^40)``.
+2. ``Y_c = sum over every bit j of the RE of s_cj A_j``, exact.
+3. The score of candidate ``c`` for bit ``i`` is ``G_ci = 2^21 (Y_c - s_ci A_i) - P_c``, the candidate's metric and the a priori term of every other bit.
+4. ``max0_i`` and ``max1_i`` are the largest ``G_ci`` over the valid candidates with bit ``i`` 0 or 1.
+5. With both present, ``LLR = sat(rnd(max0_i - max1_i, 22), 8)`` limited to ``[-127, 127]``. When no candidate has bit value 1, LLR is ``+127``, and when none has value 0, ``-127``.
+
+With every ``A`` zero, steps 1 to 5 give exactly the LLRs of the store job, clamps included, because ``max0 - max1`` is then ``(min1 - min0) SC``. The cut at ``2^40`` does not change a result: a candidate cut there scores below the best candidate by more than ``2^38``, far beyond the clamp. An entry with the erasure mark gives LLR 0 for every bit and sets ``tuser[8]`` on the RE's beats. The rescored LLRs leave in NR layer order with the entry's permutation, packed as for a detect job of the entry's ``L`` and modulation.

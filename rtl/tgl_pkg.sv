@@ -62,6 +62,9 @@ package tgl_pkg;
   localparam int LLR_SCALE_W = 32;  // 4a^2/sigma^2 times 4, U16.16
   localparam int LLR_W = 8;
   localparam int LLR_CLAMP = 127;
+  localparam int DELTA_W = 24;  // stored metric difference, U18.6
+  localparam int APR_W = 8;  // a priori LLR
+  localparam int LABEL_W = MAX_LAYERS * 8;  // candidate bits [sorted layer][bit]
   localparam int GMOD_W = 16;  // 1/(2a), U3.13
   localparam int FOUR_A2_W = 24;  // 4a^2, U2.22
 
@@ -149,17 +152,21 @@ package tgl_pkg;
   } mat_hdr_t;
 
   // CONTEXT PREPARATION BEATS
+  // Order per context: TINV 0-3, T 0-3 and BOUNDS (reduction builds only), DIAG 0-1, RCOL 0-15,
+  // QROW 0-15. DIAG and BOUNDS always come before the first RCOL.
   typedef enum logic [2:0] {
-    PREP_DIAG    = 3'd0,
-    PREP_RCOL    = 3'd1,
-    PREP_QROW    = 3'd2,
-    PREP_T       = 3'd3,
-    PREP_TINV    = 3'd4,
-    PREP_BOUNDS  = 3'd5,
-    PREP_STATUS  = 3'd6
+    PREP_DIAG    = 3'd0,  // index 0: recip_i at [24i+:24]; index 1: d_i at [16i+:16]
+    PREP_RCOL    = 3'd1,  // index l: R[i][l] at [16i+:16], S5.10
+    PREP_QROW    = 3'd2,  // index r: Q[r][m] at [16m+:16], S1.14
+    PREP_T       = 3'd3,  // index b: T[4b+i][j] at [128i+8j+:8]
+    PREP_TINV    = 3'd4,  // index b: Tinv[4b+i][j] at [128i+8j+:8]
+    PREP_BOUNDS  = 3'd5   // zmin_l at [8l+:8], zmax_l at [128+8l+:8]
   } prep_kind_e;
 
   localparam int PREP_W = 512;
+  localparam int PREP_BEATS_QR = 34;  // DIAG 0-1, RCOL 0-15, QROW 0-15
+  localparam int PREP_BEATS_LLL = 42;  // TINV 0-3, T 0-3, then the QR beats
+  localparam int PREP_BEATS_LR = 43;  // with BOUNDS after T 3
 
   typedef struct packed {
     logic            cap_reached;
@@ -167,6 +174,29 @@ package tgl_pkg;
     logic            degenerate;
     logic [CAP_W-1:0] swaps;
   } lll_status_t;
+
+  // LATTICE REDUCTION
+  localparam int T_W = 8;  // T and Tinv entries, S7.0 within [-T_MAX, T_MAX]
+  localparam int T_MAX = 127;
+  localparam int MU_MAX = 127;
+  localparam int RHO2_W = 32;  // a^2 + c^2 of S5.10 codes, fraction 20
+  localparam int RHO2_MIN = 1 << 10;
+  localparam int INVSQRT_W = 24;  // 1/rho, U5.18
+  localparam int INVSQRT_FRAC = 18;
+  localparam int INVSQRT_ITER = 20;
+  localparam int GIVENS_FRAC = 14;  // cg and sg, S1.14
+  localparam int DEFAULT_SWAP_CAP = 16;
+  localparam int LLL_LAT_MAX = 600;  // last QR beat in to last reduced beat out, cap 16
+
+  // Row sum limit of Tinv, floor(127 / zmax) of the shifted constellation
+  function automatic int zsum_max(input mod_e modulation);
+    case (modulation)
+      MOD_QPSK:  return 127;
+      MOD_QAM16: return 63;
+      MOD_QAM64: return 31;
+      default:   return 15;
+    endcase
+  endfunction
 
   // CONSUMER CACHE RECORDS
   typedef struct packed {
@@ -176,15 +206,19 @@ package tgl_pkg;
     logic signed [Z_W-1:0]             zmax;
   } kb_level_t;
 
+  // LLR load beat 0; beats 1 to 4 carry T rows 4(b-1) to 4(b-1)+3 in PREP_T packing
   typedef struct packed {
-    logic [PERM_W-1:0]                             perm;
-    logic [DATA_W-1:0]                             sigma2;
-    logic [INV_S2_W-1:0]                           inv_s2;
-    logic [MAX_LEVELS-1:0][MAX_LEVELS-1:0][Z_W-1:0] t;
-    logic                                          error;
-  } llr_ctx_t;
+    logic [PERM_W-1:0]   perm;
+    logic [DATA_W-1:0]   sigma2;
+    logic [INV_S2_W-1:0] inv_s2;
+    logic                error;
+  } llr_base_t;
 
-  localparam int ROT_BEATS = 9;  // 8 Q1^H rows, then displacement and reciprocals
+  localparam int LLR_LD_BEATS_LR = 5;
+
+  localparam int ROT_BEATS = 18;  // 16 rows of Q, then reciprocals, then displacement
+  localparam int ROT_BEAT_RECIP = 16;
+  localparam int ROT_BEAT_DISP = 17;
 
   // CANDIDATES
   typedef struct packed {

@@ -19,6 +19,7 @@ rtl/tgl_re_if.sv
 rtl/tgl_rel_if.sv
 rtl/tgl_res_if.sv
 rtl/tgl_rot_ld_if.sv
+rtl/tgl_store_if.sv
 rtl/tgl_ram_sp.sv
 rtl/tgl_job_table.sv
 rtl/tgl_regs.sv
@@ -33,6 +34,9 @@ rtl/tgl_ingress.sv
 rtl/tgl_qrd_boundary.sv
 rtl/tgl_qrd_unit.sv
 rtl/tgl_qrd.sv
+rtl/tgl_lll.sv
+rtl/tgl_bounds.sv
+rtl/tgl_prep_pass.sv
 rtl/tgl_ctx_state.sv
 rtl/tgl_ctx_write.sv
 rtl/tgl_ctx_sched.sv

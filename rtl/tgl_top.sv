@@ -61,12 +61,8 @@ module tgl_top
 );
 
   // BUILD OPTIONS
-  // The reduction units and the iterative pass are not part of this release, so those builds stop here.
-  if (LR_EN) begin : g_lr_missing
-    $error("tgl_top: LR_EN = 1 needs tgl_lll and tgl_bounds, which this release does not contain");
-  end
   if (ITER_EN) begin : g_iter_missing
-    $error("tgl_top: ITER_EN = 1 needs tgl_iter, which this release does not contain");
+    $error("tgl_top: ITER_EN = 1 needs tgl_iter");
   end
 
   localparam int JOB_CLIENTS = 3;
@@ -80,6 +76,7 @@ module tgl_top
   tgl_evt_if    evt ();
   tgl_rb_if     rb ();
   tgl_mat_if    mat ();
+  tgl_prep_if   prep_qr ();
   tgl_prep_if   prep ();
   tgl_ctx_ch_if ctx_ch ();
   tgl_ctx_re_if ctx_re ();
@@ -90,6 +87,7 @@ module tgl_top
   tgl_ctr_if    ctr ();
   tgl_cand_if   cand_list ();
   tgl_res_if    res ();
+  tgl_store_if  store ();
   tgl_rel_if    rel ();
   tgl_credit_if credit ();
 
@@ -166,8 +164,34 @@ module tgl_top
     .clk  (clk),
     .rst_n(qrd_rst_n),
     .mat  (mat),
-    .prep (prep)
+    .prep (prep_qr)
   );
+
+  // LATTICE REDUCTION AND BOUNDS
+  if (LR_EN) begin : g_lr
+    tgl_prep_if prep_lll ();
+
+    tgl_lll u_lll (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl),
+      .prep_in (prep_qr),
+      .prep_out(prep_lll)
+    );
+
+    tgl_bounds u_bounds (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl),
+      .prep_in (prep_lll),
+      .prep_out(prep)
+    );
+  end else begin : g_no_lr
+    tgl_prep_pass u_prep_pass (
+      .prep_in (prep_qr),
+      .prep_out(prep)
+    );
+  end
 
   // CONTEXT STORE
   tgl_ctx #(
@@ -208,7 +232,8 @@ module tgl_top
   );
 
   tgl_llr #(
-    .LR_EN(LR_EN)
+    .LR_EN  (LR_EN),
+    .ITER_EN(ITER_EN)
   ) u_llr (
     .clk   (clk),
     .rst_n (rst_n),
@@ -216,7 +241,8 @@ module tgl_top
     .cand  (cand_list),
     .llr_ld(llr_ld),
     .res   (res),
-    .rel   (rel)
+    .rel   (rel),
+    .store (store)
   );
 
   // EGRESS
