@@ -85,9 +85,11 @@ Contexts and banks
     Each matrix is prepared into a context, addressed by the job's bank (0 or 1) and the PRB. A context is FREE, BUSY while it is prepared, or READY. It records the job that owns it. A matrix claims its context only when the context is FREE, so s_ch stalls while an earlier job still owns it. REs of a PRB are detected only with a READY context owned by their own job. When a job's last RE has been detected, every context the job owns returns to FREE. Jobs that follow each other should use alternate banks, because a job on the same bank and PRBs as the one before it waits until that job has finished detection. Reusing a bank is always correct.
 
 Store and rescore jobs
-    In a build with the iterative pass, a detect-and-store job (pass type 1) is a detect job that also writes each RE's candidate list into the candidate window of 2,048 REs, at ``(window base + n) mod 2048`` for its RE ``n`` (numerics note, Candidate window). A rescore job (pass type 2) consumes no matrices and no REs. It reads the window entries ``(window base + n) mod 2048`` for ``n`` below ``PRB count * 12 * symbols``, takes the a priori LLRs of each RE from s_apr, and emits the rescored LLRs of every RE on m_llr, in its place in job order. It needs no context and no bank, so it runs while other jobs prepare and detect in both banks. The layer count, modulation and K of a rescore job's descriptor are ignored: each RE takes them, and its permutation, from its window entry.
+    In a build with the iterative pass, a detect-and-store job (pass type 1) is a detect job that also writes each RE's candidate list into the candidate window of 2,048 REs, at ``(window base + n) mod 2048`` for its RE ``n`` (numerics note, Candidate window). A rescore job (pass type 2) consumes no matrices and no REs. It reads the window entries ``(window base + n) mod 2048`` for ``n`` below ``PRB count * 12 * symbols``, takes the a priori LLRs of each RE from s_apr, and emits the rescored LLRs of every RE on m_llr, in its place in job order. It needs no context and no bank, so it runs while other jobs prepare and detect in both banks. Its layer count and modulation must be those of the store job that wrote the entries, and they set the packing of its s_apr beats and of its output. Each RE takes K and the permutation from its window entry. The descriptor's ports, K and bank are not used, but they are validated like those of any job.
 
-    A rescore job starts reading once every earlier store job has written its last entry. A store job is held at RE admission while an earlier rescore job that has not finished reading overlaps its window range (ranges taken modulo 2,048). A store job whose range does not overlap is admitted at once, so a host may run the store of the next transport block while the rescore of the last one waits for its a priori LLRs. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
+    A rescore job starts reading once every earlier store job has written its last entry. A store job is held at RE admission while an earlier rescore job that has not finished reading overlaps its window range (ranges taken modulo 2,048), and s_re takes none of its beats while it is held. A store job whose range does not overlap is admitted at once.
+
+    Output leaves in job order, and the block holds at most 64 detected REs of later jobs while a rescore job waits. The host must therefore deliver a rescore job's a priori LLRs without waiting for more than the first 64 REs of the jobs pushed after it to be accepted, and without waiting for any of their output. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
 
     An a priori beat carries the LLRs of one RE in the packing of m_llr for the entry's ``L`` and ``Qm`` (one beat when ``L * Qm <= 32``, else two). The bytes above ``L * Qm`` are ignored. ``tlast`` is high on the job's last beat. An early ``tlast`` leaves the missing REs without a priori LLRs. They are output as erasures (every LLR 0, ``tuser[8]`` set), and ``APR_EARLY_LAST`` is set. A late ``tlast`` drops the beats up to and including it and sets ``APR_LATE_LAST``. Both also set ``tuser[8]`` on the job's last beat.
 
@@ -96,7 +98,7 @@ Rules for the host
     * Queue the store jobs of a transport block before its rescore jobs.
 
 Descriptor validation
-    A push is rejected, with ``ERROR.DESC_INVALID`` set, when any of these holds: ``PRB count`` is 0, ``first PRB + PRB count > 273``, ``symbols`` is 0 or above 14, ``layers`` is 0 or above 8, ``ports`` is 0 or above 16, ``layers > ports``, ``K`` is 0 or above 8, the pass type is 3, the pass type is store or rescore in a build without the iterative pass, or the window of a store or rescore job (``window base + PRB count * 12 * symbols``) exceeds 2,048 REs. A push with the table full is rejected with ``ERROR.TABLE_FULL``. A push while a soft reset runs or before the restart that follows it is rejected with ``ERROR.PUSH_BLOCKED``. A rejected job is not queued, and the host must not send its beats.
+    A push is rejected, with ``ERROR.DESC_INVALID`` set, when any of these holds: ``PRB count`` is 0, ``first PRB + PRB count > 273``, ``symbols`` is 0 or above 14, ``layers`` is 0 or above 8, ``ports`` is 0 or above 16, ``layers > ports``, ``K`` is 0 or above 8, the pass type is 3, the pass type is store or rescore in a build without the iterative pass, or a store or rescore job covers more than 2,048 REs (``PRB count * 12 * symbols``). The window wraps at 2,048. A push with the table full is rejected with ``ERROR.TABLE_FULL``. A push while a soft reset runs or before the restart that follows it is rejected with ``ERROR.PUSH_BLOCKED``. A rejected job is not queued, and the host must not send its beats.
 
 Registers
 ---------
@@ -193,7 +195,7 @@ Resets
 
 ``rst_n`` resets the whole block. While it is low, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The block accepts transfers from the first cycle after ``rst_n`` is high again.
 
-Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath and the job table, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
+Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 
 1. Draining. The input streams stop accepting beats. A beat presented on ``m_llr`` stays until it is taken. If a job's output is open (some of its beats have left and its last has not), one more beat closes it, with ``tlast`` high, ``tkeep`` all zero, ``tuser[8]`` high and the job's tag.
 2. Soft reset. The datapath and the job table are held in reset for 16 cycles. Every ``tready`` is low and ``m_llr_tvalid`` is low.
@@ -211,8 +213,9 @@ REs detected per second, 8 layers, 16 ports, 64-QAM,     at least 91.7 M
 K = 8, random channels, no backpressure
 last s_re beat of an RE to the last m_llr beat of it,    at most 224 cycles
 context resident
-last s_ch beat of a matrix to its context READY          at most 1,024 cycles
-matrices per second                                      one every 336 cycles
+last s_ch beat of a matrix to its context READY,         at most 1,024 cycles
+at the default swap cap of 16
+matrices, at the default swap cap of 16                  one every 336 cycles
 =======================================================  ========================
 
 Detection runs at one RE every 4 cycles whatever the job parameters, so the latency does not depend on layers, K, modulation or data.

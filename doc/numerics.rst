@@ -131,7 +131,7 @@ Limits of the job's modulation
     ``ZSUM = 127, 63, 31, 15`` for QPSK, 16-, 64- and 256-QAM (``floor(127 / zmax)`` of ``Omega'``). ``RHO2_MIN = 2^10`` (``rho^2`` of ``2^-10``).
 
 Size reduction of column ``k`` by column ``j`` (``j < k``)
-    1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``.
+    1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``. A zero ``R[j][j]`` with a nonzero ``R[j][k]`` sets DEGENERATE, because column ``k`` then cannot be size reduced.
     2. Nothing changes when ``mu = 0``.
     3. The update is ``R[i][k] -= mu R[i][j]`` for ``i <= j``, ``T[i][k] -= mu T[i][j]`` for every ``i``, and ``Tinv[j][m] += mu Tinv[k][m]`` for every ``m``.
     4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves ``[-32768, 32767]``, when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``, or when ``sum over m of |Tinv[j][m]|`` exceeds ``ZSUM``. An update that overflows is not made.
@@ -147,7 +147,7 @@ Swap of columns ``k-1`` and ``k``
     6. ``R[k][k-1]`` is set to 0.
     7. ``recip_(k-1)`` and ``recip_k`` are recomputed from the new diagonal.
 
-    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative.
+    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative. A swap overflows when ``sat`` in step 5 changes any ``R`` or ``d`` entry. Such a swap is not made.
 
 Inverse square root ``invsqrt(v)``, for ``v >= RHO2_MIN``
     A shift-and-add normalization of the CORDIC family.
@@ -166,12 +166,13 @@ The loop
     3. No swap due: ``k = k + 1``.
     4. Swap due and ``swaps`` equal to the job's cap: the loop ends with status CAP.
     5. Swap due and ``R[k-1][k]^2 + R[k][k]^2 < RHO2_MIN``: the loop ends with status DEGENERATE. The swap is not made, because its rotation would wipe two rows.
-    6. Otherwise the swap is made, ``swaps = swaps + 1`` and ``k = max(k - 1, 1)``.
+    6. Swap due and its rotation overflows: the loop ends with status OVERFLOW, and the swap is not made.
+    7. Otherwise the swap is made, ``swaps = swaps + 1`` and ``k = max(k - 1, 1)``.
 
     With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` times.
 
 Final size reduction
-    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made, and the final size reduction stops there with status OVERFLOW (set in addition to a status from the loop).
+    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made and sets OVERFLOW (in addition to a status from the loop). The lower groups still run.
 
 Status
     ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
@@ -183,9 +184,11 @@ Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless OVERFLOW;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless OVERFLOW or DEGENERATE;
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP, OVERFLOW or DEGENERATE;
-    * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|)`` entry by entry, with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it.
+    * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|)`` entry by entry, with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
+
+    The requirements excuse only a reached cap from the size and Lovasz conditions. OVERFLOW and DEGENERATE are further exemptions of this design, for bases that 16-bit words and 8-bit ``T`` cannot hold or that are singular.
 
 Bounds
 ------
@@ -275,7 +278,10 @@ A store job writes, for each of its REs, one window entry at ``(window base + RE
 
 * for each of the ``K`` candidate positions in list order: a valid flag, the bits of every sorted layer (``L * Qm`` bits, as in LLR step 4), and ``D = usat(m' - m'_best, 24)``, where ``m'_best`` is the smallest ``m'`` of the RE's valid candidates;
 * the LLR scale ``SC`` of the RE, the permutation, ``L``, the modulation and ``K``;
-* the erasure mark, set for an RE that the store job output as an erasure. Such an entry carries no list.
+* the erasure mark, set for an RE that the store job output as an erasure. Such an entry carries no list;
+* the error mark, set for an RE whose LLRs left with ``tuser[8]`` because its matrix had a framing error.
+
+Each entry also has a valid bit. ``rst_n`` and a soft reset clear every valid bit, and a store write sets it.
 
 The store job's own LLRs are computed as for a detect job.
 
@@ -290,4 +296,4 @@ A rescore job reads the entries ``(window base + n) mod 2048`` for its REs ``n``
 4. ``max0_i`` and ``max1_i`` are the largest ``G_ci`` over the valid candidates with bit ``i`` 0 or 1.
 5. With both present, ``LLR = sat(rnd(max0_i - max1_i, 22), 8)`` limited to ``[-127, 127]``. When no candidate has bit value 1, LLR is ``+127``, and when none has value 0, ``-127``.
 
-With every ``A`` zero, steps 1 to 5 give exactly the LLRs of the store job, clamps included, because ``max0 - max1`` is then ``(min1 - min0) SC``. The cut at ``2^40`` does not change a result: a candidate cut there scores below the best candidate by more than ``2^38``, far beyond the clamp. An entry with the erasure mark gives LLR 0 for every bit and sets ``tuser[8]`` on the RE's beats. The rescored LLRs leave in NR layer order with the entry's permutation, packed as for a detect job of the entry's ``L`` and modulation.
+With every ``A`` zero, steps 1 to 5 give exactly the LLRs of the store job, clamps included, because ``max0 - max1`` is then ``(min1 - min0) SC``. The cut at ``2^40`` does not change a result: a candidate cut there scores below the best candidate by more than ``2^38``, far beyond the clamp. An entry that is not valid, carries the erasure mark, or was written with another layer count or modulation than the rescore job's descriptor gives LLR 0 for every bit and sets ``tuser[8]`` on the RE's beats. An entry with the error mark is rescored and also sets ``tuser[8]``. The rescored LLRs leave in NR layer order with the entry's permutation, packed as for a detect job of the descriptor's ``L`` and modulation. ``K`` comes from the entry.
