@@ -186,7 +186,7 @@ Tolerances that verification uses
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
     * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless OVERFLOW or DEGENERATE;
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP, OVERFLOW or DEGENERATE;
-    * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|)`` entry by entry, with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
+    * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
     The requirements excuse only a reached cap from the size and Lovasz conditions. OVERFLOW and DEGENERATE are further exemptions of this design, for bases that 16-bit words and 8-bit ``T`` cannot hold or that are singular.
 
