@@ -4,6 +4,8 @@ SIM_FLAGS := --timescale 1ns/1ps
 SIM_FAIL_PATTERN := ^(%Error|Error|ERROR|FATAL|Fatal)|[Aa]ssertion.*fail
 # $(call sim_run,TOP,SEED,SOURCES)
 sim_run = $(SIM) sim $(SIM_FLAGS) $(3) --top $(1) --seed $(2)
+# $(call sim_params,NAME=VALUE ...): parameters of the simulation top
+sim_params = $(addprefix -G,$(1))
 # $(call sim_random_init,SEED): every flop and memory of the design starts from a random two-state value
 sim_random_init = --two-state=random:$(1) --two-state-module tgl_top
 
