@@ -241,7 +241,7 @@ package tgl_pkg;
   localparam int KB_DRAIN = MAX_K - 1;
   localparam int KB_REJOIN_LAT = 2;
   localparam int KB_LAT = KB_ROOT_LAT + (MAX_LEVELS - 1) * KB_STAGE_LAT + KB_DRAIN + KB_REJOIN_LAT;
-  localparam int LLR_LAT = 12;
+  localparam int LLR_LAT = 15;
   localparam int LOAD_LEAD = RUN_CYCLES;  // trigger to the run's first RE at rot, at least
   localparam int LOAD_SLACK = 24;  // a consumer's entry is written this many cycles after its first use offset
 
