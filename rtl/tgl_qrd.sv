@@ -10,7 +10,7 @@ module tgl_qrd
           tgl_prep_if.source prep
 );
 
-  localparam int NUM_BEATS = 1 + 2 * MAX_LAYERS;
+  localparam int NUM_BEATS = PREP_BEATS_QR;
   localparam int BEAT_W = $clog2(NUM_BEATS);
   localparam int ROW_W = 4;
   localparam int LAST_ROW = MAX_PORTS - 1;
@@ -356,64 +356,145 @@ module tgl_qrd
   end
 
   // DRAIN
-  logic [BEAT_W-1:0] beat;
+  // The beat register is loaded with DIAG 0 in the cycle the last reciprocal arrives, so that
+  // reciprocal is taken from the reciprocal unit rather than from the buffer.
+  logic [BEAT_W-1:0] beat;  // next beat to load
+  logic draining;
   logic prep_valid;
+  logic prep_last;
   logic drain_start;
+  logic load;
 
   assign drain_start = recip_valid && int'(recip_count) == MAX_LAYERS - 1;
-  assign drain_done  = prep_valid && prep.ready && int'(beat) == NUM_BEATS - 1;
+  assign load = (drain_start || draining) && (!prep_valid || prep.ready);
+  assign drain_done = prep_valid && prep.ready && prep_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      draining <= 1'b0;
       prep_valid <= 1'b0;
       beat <= '0;
-    end else if (drain_start) begin
-      prep_valid <= 1'b1;
-      beat <= '0;
-    end else if (prep_valid && prep.ready) begin
-      if (int'(beat) == NUM_BEATS - 1) prep_valid <= 1'b0;
-      beat <= beat + 1'b1;
+    end else begin
+      if (drain_start) draining <= 1'b1;
+      else if (load && int'(beat) == NUM_BEATS - 1) draining <= 1'b0;
+      if (load) begin
+        prep_valid <= 1'b1;
+        beat <= (int'(beat) == NUM_BEATS - 1) ? '0 : beat + 1'b1;
+      end else if (prep.ready) begin
+        prep_valid <= 1'b0;
+      end
     end
   end
 
   // BEAT CONTENTS
+  localparam int RCOL_FIRST = 2;
+  localparam int QROW_FIRST = RCOL_FIRST + MAX_LEVELS;
+
+  function automatic logic [DATA_W-1:0] neg_sat(input logic [DATA_W-1:0] value);
+    if (value == {1'b1, {(DATA_W - 1) {1'b0}}}) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    return -value;
+  endfunction
+
+  // Real entry (row, col) of the 2 x 2 block of complex word {im, re}
+  function automatic logic [DATA_W-1:0] real_entry(input logic [2*DATA_W-1:0] word,
+                                                   input logic row_odd, input logic col_odd);
+    case ({
+      row_odd, col_odd
+    })
+      2'b00:   return word[DATA_W-1:0];
+      2'b01:   return neg_sat(word[2*DATA_W-1:DATA_W]);
+      2'b10:   return word[2*DATA_W-1:DATA_W];
+      default: return word[DATA_W-1:0];
+    endcase
+  endfunction
+
   logic [PREP_W-1:0] beat_data;
   prep_kind_e beat_kind;
   logic [3:0] beat_index;
+  logic [RECIP_W-1:0] last_recip;
+  logic [2:0] complex_index;
+  logic [2*DATA_W-1:0] r_column[MAX_LAYERS];
+  logic [2*DATA_W-1:0] q_row[MAX_PORTS];
+
+  assign last_recip = drain_start ? recip_value : out_recip[MAX_LAYERS-1];
+  assign complex_index = beat_index[3:1];
+
+  // Complex column of R and complex row of Q1^H behind the beat
+  always_comb begin
+    for (int row = 0; row < MAX_LAYERS; row++) begin
+      r_column[row] = '0;
+      for (int col = row + 1; col < MAX_LAYERS; col++) begin
+        if (int'(complex_index) == col) r_column[row] = out_r[row][col];
+      end
+      if (int'(complex_index) == row) r_column[row] = {{DATA_W{1'b0}}, out_diag[row]};
+    end
+    for (int port = 0; port < MAX_PORTS; port++) q_row[port] = out_q[complex_index][port];
+  end
 
   always_comb begin
-    beat_data = '0;
-    if (beat == '0) begin
-      beat_kind  = PREP_DIAG;
-      beat_index = '0;
-      for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-        beat_data[2*DATA_W*layer+:2*DATA_W] = out_disp[layer];
-        beat_data[MAX_LEVELS*DATA_W+RECIP_W*layer+:RECIP_W] = out_recip[layer];
-      end
-    end else if (int'(beat) <= MAX_LAYERS) begin
+    beat_data  = '0;
+    beat_kind  = PREP_DIAG;
+    beat_index = '0;
+    if (int'(beat) < RCOL_FIRST) begin
+      beat_index = 4'(beat);
+    end else if (int'(beat) < QROW_FIRST) begin
       beat_kind  = PREP_RCOL;
-      beat_index = 4'(beat - 1'b1);
-      for (int col = 0; col < MAX_LAYERS; col++) begin
-        if (col == int'(beat_index)) begin
-          for (int row = 0; row < col; row++) beat_data[2*DATA_W*row+:2*DATA_W] = out_r[row][col];
-          beat_data[2*DATA_W*col+:2*DATA_W] = {{DATA_W{1'b0}}, out_diag[col]};
-        end
-      end
+      beat_index = 4'(int'(beat) - RCOL_FIRST);
     end else begin
       beat_kind  = PREP_QROW;
-      beat_index = 4'(beat - BEAT_W'(MAX_LAYERS + 1));
-      for (int port = 0; port < MAX_PORTS; port++) begin
-        beat_data[2*DATA_W*port+:2*DATA_W] = out_q[beat_index[2:0]][port];
+      beat_index = 4'(int'(beat) - QROW_FIRST);
+    end
+
+    case (beat_kind)
+      PREP_DIAG: begin
+        if (beat_index[0]) begin
+          for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+            beat_data[2*DATA_W*layer+:2*DATA_W] = out_disp[layer];
+          end
+        end else begin
+          for (int level = 0; level < MAX_LEVELS - 2; level++) begin
+            beat_data[RECIP_W*level+:RECIP_W] = out_recip[level/2];
+          end
+          beat_data[RECIP_W*(MAX_LEVELS-2)+:2*RECIP_W] = {last_recip, last_recip};
+        end
       end
+      PREP_RCOL: begin
+        for (int level = 0; level < MAX_LEVELS; level++) begin
+          if (level <= int'(beat_index)) begin
+            beat_data[DATA_W*level+:DATA_W] =
+                real_entry(r_column[level/2], 1'(level % 2), beat_index[0]);
+          end
+        end
+      end
+      default: begin
+        for (int port = 0; port < MAX_PORTS; port++) begin
+          beat_data[2*DATA_W*port+:DATA_W] = real_entry(q_row[port], beat_index[0], 1'b0);
+          beat_data[2*DATA_W*port+DATA_W+:DATA_W] = real_entry(q_row[port], beat_index[0], 1'b1);
+        end
+      end
+    endcase
+  end
+
+  // BEAT REGISTER
+  prep_kind_e prep_kind;
+  logic [3:0] prep_index;
+  logic [PREP_W-1:0] prep_data;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      prep_kind  <= beat_kind;
+      prep_index <= beat_index;
+      prep_last  <= int'(beat) == NUM_BEATS - 1;
+      prep_data  <= beat_data;
     end
   end
 
   assign prep.valid = prep_valid;
-  assign prep.last = int'(beat) == NUM_BEATS - 1;
-  assign prep.kind = beat_kind;
-  assign prep.index = beat_index;
+  assign prep.last = prep_last;
+  assign prep.kind = prep_kind;
+  assign prep.index = prep_index;
   assign prep.hdr = out_hdr;
   assign prep.status = '0;
-  assign prep.data = beat_data;
+  assign prep.data = prep_data;
 
 endmodule

@@ -77,50 +77,30 @@ module tgl_qrd_boundary
   end
 
   // COMPLEX VECTORING
-  word_t first_x[FIRST_STAGES-1];
-  word_t first_y[FIRST_STAGES-1];
+  word_t first_x;
+  word_t first_y;
   op_tag_t first_tag[FIRST_STAGES];
   logic start_negate;
-  logic [0:0] start_dir;
-  logic [1:0] first_dir[FIRST_STAGES-2];
+  logic [FIRST_STAGES-2:0][1:0] first_dir;  // position 0 is the negate and iteration 0
 
   assign start_negate = start_x.re[W-1];
 
-  tgl_cordic_stage #(
+  tgl_cordic_chain #(
       .W(W),
       .FIRST(0),
-      .COUNT(1),
-      .VECTORING(1'b1),
-      .NEGATE(1'b1)
-  ) u_first_0 (
+      .STAGES(FIRST_STAGES - 2),
+      .HEAD(1'b1),
+      .VECTORING(1'b1)
+  ) u_first (
       .clk    (clk),
       .x_in   (start_x.re),
       .y_in   (start_x.im),
       .negate (start_negate),
-      .dir_in (1'b0),
-      .dir_out(start_dir),
-      .x_out  (first_x[0]),
-      .y_out  (first_y[0])
+      .dir_in ('0),
+      .dir_out(first_dir),
+      .x_out  (first_x),
+      .y_out  (first_y)
   );
-
-  for (genvar stage = 1; stage < FIRST_STAGES - 1; stage++) begin : g_first
-    tgl_cordic_stage #(
-        .W(W),
-        .FIRST(2 * stage - 1),
-        .COUNT(2),
-        .VECTORING(1'b1),
-        .NEGATE(1'b0)
-    ) u_stage (
-        .clk    (clk),
-        .x_in   (first_x[stage-1]),
-        .y_in   (first_y[stage-1]),
-        .negate (1'b0),
-        .dir_in (2'b00),
-        .dir_out(first_dir[stage-1]),
-        .x_out  (first_x[stage]),
-        .y_out  (first_y[stage])
-    );
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,7 +125,7 @@ module tgl_qrd_boundary
   logic first_dir_last;
   logic [1:0][W-1:0] second_start;
 
-  assign first_dir_last = first_y[FIRST_STAGES-2][W-1];
+  assign first_dir_last = first_y[W-1];
 
   tgl_gain_comp #(
       .W(W),
@@ -154,47 +134,35 @@ module tgl_qrd_boundary
       .ADDEND(1'b1)
   ) u_comp (
       .clk      (clk),
-      .base     (first_x[FIRST_STAGES-2]),
-      .other    (first_y[FIRST_STAGES-2]),
+      .base     (first_x),
+      .other    (first_y),
       .subtract (first_dir_last),
       .addend   (diagonal_read),
       .out_value(second_start)
   );
 
   // REAL VECTORING
-  word_t second_x[SECOND_STAGES-1];
-  word_t second_y[SECOND_STAGES-1];
-  word_t second_in_x[SECOND_STAGES-1];
-  word_t second_in_y[SECOND_STAGES-1];
+  word_t second_x;
+  word_t second_y;
   op_tag_t second_tag[SECOND_STAGES];
-  logic [1:0] second_dir[SECOND_STAGES-1];
+  logic [SECOND_STAGES-2:0][1:0] second_dir;
 
-  for (genvar stage = 0; stage < SECOND_STAGES - 1; stage++) begin : g_second
-    if (stage == 0) begin : g_head
-      assign second_in_x[stage] = second_start[0];
-      assign second_in_y[stage] = second_start[1];
-    end else begin : g_body
-      assign second_in_x[stage] = second_x[stage-1];
-      assign second_in_y[stage] = second_y[stage-1];
-    end
-
-    tgl_cordic_stage #(
-        .W(W),
-        .FIRST(2 * stage + 1),
-        .COUNT(2),
-        .VECTORING(1'b1),
-        .NEGATE(1'b0)
-    ) u_stage (
-        .clk    (clk),
-        .x_in   (second_in_x[stage]),
-        .y_in   (second_in_y[stage]),
-        .negate (1'b0),
-        .dir_in (2'b00),
-        .dir_out(second_dir[stage]),
-        .x_out  (second_x[stage]),
-        .y_out  (second_y[stage])
-    );
-  end
+  tgl_cordic_chain #(
+      .W(W),
+      .FIRST(1),
+      .STAGES(SECOND_STAGES - 1),
+      .HEAD(1'b0),
+      .VECTORING(1'b1)
+  ) u_second (
+      .clk    (clk),
+      .x_in   (second_start[0]),
+      .y_in   (second_start[1]),
+      .negate (1'b0),
+      .dir_in ('0),
+      .dir_out(second_dir),
+      .x_out  (second_x),
+      .y_out  (second_y)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,7 +176,7 @@ module tgl_qrd_boundary
   logic  second_dir_last;
   word_t diagonal_new;
 
-  assign second_dir_last = second_y[SECOND_STAGES-2][W-1];
+  assign second_dir_last = second_y[W-1];
 
   tgl_gain_comp #(
       .W(W),
@@ -217,8 +185,8 @@ module tgl_qrd_boundary
       .ADDEND(1'b0)
   ) u_diagonal (
       .clk      (clk),
-      .base     (second_x[SECOND_STAGES-2]),
-      .other    (second_y[SECOND_STAGES-2]),
+      .base     (second_x),
+      .other    (second_y),
       .subtract (second_dir_last),
       .addend   ('0),
       .out_value(diagonal_new)
@@ -230,11 +198,11 @@ module tgl_qrd_boundary
   always_ff @(posedge clk) begin
     if (start_tag.busy) begin
       negate[start_stage] <= start_negate;
-      dir_first[start_stage][0] <= start_dir[0];
+      dir_first[start_stage][0] <= first_dir[0][0];
     end
     for (int stage = 1; stage < FIRST_STAGES - 1; stage++) begin
       if (first_tag[stage-1].busy)
-        dir_first[first_tag[stage-1].stage][2*stage-1+:2] <= first_dir[stage-1];
+        dir_first[first_tag[stage-1].stage][2*stage-1+:2] <= first_dir[stage];
     end
     if (first_tag[FIRST_STAGES-2].busy)
       dir_first[first_tag[FIRST_STAGES-2].stage][CORDIC_ITER-1] <= first_dir_last;
@@ -252,9 +220,9 @@ module tgl_qrd_boundary
   // These serve the cells that start one cycle after their boundary.
   always_ff @(posedge clk) begin
     lag_negate   <= start_negate;
-    lag_first[0] <= start_dir[0];
+    lag_first[0] <= first_dir[0][0];
     for (int stage = 1; stage < FIRST_STAGES - 1; stage++) begin
-      lag_first[2*stage-1+:2] <= first_dir[stage-1];
+      lag_first[2*stage-1+:2] <= first_dir[stage];
     end
     lag_first[CORDIC_ITER-1] <= first_dir_last;
     lag_second[0] <= 1'b0;

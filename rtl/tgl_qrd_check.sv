@@ -23,11 +23,13 @@ module tgl_qrd_check
     input logic                     drain_start
 );
 
-  localparam int LATENCY_MAX = 400;
-  localparam int NUM_BEATS = 1 + 2 * MAX_LAYERS;
+  // The array budget was 400 cycles to the last of 17 beats, and the real form adds 17 more.
+  localparam int LATENCY_MAX = 417;
+  localparam int NUM_BEATS = PREP_BEATS_QR;
+  localparam int RCOL_FIRST = 2;
+  localparam int QROW_FIRST = RCOL_FIRST + MAX_LEVELS;
   localparam int LAST_ROW = MAX_PORTS - 1;
   localparam int LAST_DISP_OFFSET = 5;  // the last displacement must reach the buffer before DIAG
-  localparam int WORD = 2 * DATA_W;
 
   // SCHEDULE TABLE
   // The slot table is generated, so its timing rules are checked once at time zero.
@@ -100,16 +102,19 @@ module tgl_qrd_check
       mat_valid && mat_ready && int'(row_count) == LAST_ROW |-> !out_busy)
   else $error("last row taken while the output buffer is full");
 
-  // The sink may hold a waiting row for at most one row period, unless the output buffer holds it.
+  // The sink may hold a waiting row for at most one row period once the output buffer is free. The
+  // count restarts while the buffer holds the last row, because that row then waits for its phase.
   int wait_cycles;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !mat_valid || mat_ready) wait_cycles <= 0;
-    else wait_cycles <= wait_cycles + 1;
+    if (!rst_n || !mat_valid || mat_ready || (int'(row_count) == LAST_ROW && out_busy)) begin
+      wait_cycles <= 0;
+    end else begin
+      wait_cycles <= wait_cycles + 1;
+    end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wait_cycles >= PERIOD |-> int'(row_count) == LAST_ROW && out_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < PERIOD)
   else $error("row waited %0d cycles", wait_cycles);
 
   // CONTEXT OUTPUT
@@ -138,15 +143,15 @@ module tgl_qrd_check
   end
 
   function automatic prep_kind_e kind_of(input int beat_number);
-    if (beat_number == 0) return PREP_DIAG;
-    if (beat_number <= MAX_LAYERS) return PREP_RCOL;
+    if (beat_number < RCOL_FIRST) return PREP_DIAG;
+    if (beat_number < QROW_FIRST) return PREP_RCOL;
     return PREP_QROW;
   endfunction
 
   function automatic int index_of(input int beat_number);
-    if (beat_number == 0) return 0;
-    if (beat_number <= MAX_LAYERS) return beat_number - 1;
-    return beat_number - 1 - MAX_LAYERS;
+    if (beat_number < RCOL_FIRST) return beat_number;
+    if (beat_number < QROW_FIRST) return beat_number - RCOL_FIRST;
+    return beat_number - QROW_FIRST;
   endfunction
 
   assert property (@(posedge clk) disable iff (!rst_n) prep_valid |-> prep_kind == kind_of(
@@ -156,14 +161,41 @@ module tgl_qrd_check
   ) && prep_last == (beat == NUM_BEATS - 1) && prep_status == '0)
   else $error("context beat %0d out of order (kind %0d index %0d)", beat, prep_kind, prep_index);
 
-  // R is upper triangular with a real, non-negative diagonal.
+  // REAL FORM
+  // Column l holds nothing below the diagonal, a non-negative diagonal, and a zero above it where
+  // the diagonal is the lower entry of its 2 x 2 block.
   function automatic logic rcol_ok(input logic [PREP_W-1:0] data, input int col);
-    for (int row = 0; row < PREP_W / WORD; row++) begin
+    for (int row = 0; row < PREP_W / DATA_W; row++) begin
       if (row == col) begin
-        if (data[WORD*row+DATA_W-1] || data[WORD*row+DATA_W+:DATA_W] != '0) return 1'b0;
-      end else if (row > col) begin
-        if (data[WORD*row+:WORD] != '0) return 1'b0;
+        if (data[DATA_W*row+DATA_W-1]) return 1'b0;
+      end else if (row > col || (col % 2 == 1 && row == col - 1)) begin
+        if (data[DATA_W*row+:DATA_W] != '0) return 1'b0;
       end
+    end
+    return 1'b1;
+  endfunction
+
+  // Both real levels of a layer carry the reciprocal of the same diagonal.
+  function automatic logic recip_ok(input logic [PREP_W-1:0] data);
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      if (data[RECIP_W*2*layer+:RECIP_W] != data[RECIP_W*(2*layer+1)+:RECIP_W]) return 1'b0;
+    end
+    return data[PREP_W-1:MAX_LEVELS*RECIP_W] == '0;
+  endfunction
+
+  // Odd rows of Q repeat the even rows with the parts exchanged.
+  function automatic logic qrow_pair_ok(input logic [PREP_W-1:0] even,
+                                        input logic [PREP_W-1:0] odd);
+    logic [DATA_W-1:0] re;
+    logic [DATA_W-1:0] neg_im;
+    logic [DATA_W-1:0] im;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      re = even[2*DATA_W*port+:DATA_W];
+      neg_im = even[2*DATA_W*port+DATA_W+:DATA_W];
+      im = odd[2*DATA_W*port+:DATA_W];
+      if (odd[2*DATA_W*port+DATA_W+:DATA_W] != re) return 1'b0;
+      if (neg_im != ((im == {1'b1, {(DATA_W - 1) {1'b0}}}) ? {1'b0, {(DATA_W - 1) {1'b1}}} : -im))
+        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -175,8 +207,28 @@ module tgl_qrd_check
   else $error("R column %0d is not upper triangular with a non-negative real diagonal", prep_index);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      prep_valid && prep_kind == PREP_DIAG |-> prep_data[PREP_W-1:MAX_LEVELS*DATA_W+MAX_LAYERS*RECIP_W] == '0)
-  else $error("DIAG beat has bits set above the reciprocals");
+      prep_valid && prep_kind == PREP_DIAG && prep_index == 4'd0 |-> recip_ok(
+      prep_data
+  ))
+  else $error("DIAG 0 reciprocals not paired or bits set above them");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid && prep_kind == PREP_DIAG && prep_index == 4'd1 |->
+      prep_data[PREP_W-1:MAX_LEVELS*DATA_W] == '0)
+  else $error("DIAG 1 has bits set above the displacement");
+
+  logic [PREP_W-1:0] qrow_even;
+
+  always_ff @(posedge clk) begin
+    if (prep_valid && prep_ready && prep_kind == PREP_QROW && !prep_index[0])
+      qrow_even <= prep_data;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid && prep_kind == PREP_QROW && prep_index[0] |-> qrow_pair_ok(
+      qrow_even, prep_data
+  ))
+  else $error("Q row %0d does not pair with row %0d", prep_index, prep_index - 4'd1);
 
   // LATENCY
   // A matrix whose rows were taken in consecutive windows and whose context left without a stall

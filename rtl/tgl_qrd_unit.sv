@@ -143,7 +143,7 @@ module tgl_qrd_unit
   // A cell one cycle behind its boundary takes the directions the boundary produced in the last
   // cycle. Every other cell picks them from the row registers one stage early, which keeps the
   // row select out of the adder paths.
-  logic [1:0] dir_use[CELL_LATENCY];
+  logic [CELL_LATENCY-1:0][1:0] dir_use;
 
   always_ff @(posedge clk) begin
     pre_negate <= negate[slot_ahead.stage];
@@ -164,48 +164,28 @@ module tgl_qrd_unit
   end
 
   // FIRST ENGINE
-  word_t first_x[FIRST_STAGES-1];
-  word_t first_y[FIRST_STAGES-1];
-  logic [0:0] unused_dir_start;
-  logic [1:0] unused_dir_first[FIRST_STAGES-2];
-  logic [1:0] unused_dir_re[SECOND_STAGES-1];
-  logic [1:0] unused_dir_im[SECOND_STAGES-1];
+  word_t first_x;
+  word_t first_y;
+  logic [FIRST_STAGES-2:0][1:0] unused_dir_first;
+  logic [SECOND_STAGES-2:0][1:0] unused_dir_re;
+  logic [SECOND_STAGES-2:0][1:0] unused_dir_im;
 
-  tgl_cordic_stage #(
+  tgl_cordic_chain #(
       .W(W),
       .FIRST(0),
-      .COUNT(1),
-      .VECTORING(1'b0),
-      .NEGATE(1'b1)
-  ) u_first_0 (
+      .STAGES(FIRST_STAGES - 2),
+      .HEAD(1'b1),
+      .VECTORING(1'b0)
+  ) u_first (
       .clk    (clk),
       .x_in   (start_x.re),
       .y_in   (start_x.im),
       .negate (start_negate),
-      .dir_in (dir_use[0][0]),
-      .dir_out(unused_dir_start),
-      .x_out  (first_x[0]),
-      .y_out  (first_y[0])
+      .dir_in (dir_use[FIRST_STAGES-2:0]),
+      .dir_out(unused_dir_first),
+      .x_out  (first_x),
+      .y_out  (first_y)
   );
-
-  for (genvar stage = 1; stage < FIRST_STAGES - 1; stage++) begin : g_first
-    tgl_cordic_stage #(
-        .W(W),
-        .FIRST(2 * stage - 1),
-        .COUNT(2),
-        .VECTORING(1'b0),
-        .NEGATE(1'b0)
-    ) u_stage (
-        .clk    (clk),
-        .x_in   (first_x[stage-1]),
-        .y_in   (first_y[stage-1]),
-        .negate (1'b0),
-        .dir_in (dir_use[stage]),
-        .dir_out(unused_dir_first[stage-1]),
-        .x_out  (first_x[stage]),
-        .y_out  (first_y[stage])
-    );
-  end
 
   // STATE READ
   cword_t state[PERIOD];
@@ -237,8 +217,8 @@ module tgl_qrd_unit
       .ADDEND(1'b1)
   ) u_comp_re (
       .clk      (clk),
-      .base     (first_x[FIRST_STAGES-2]),
-      .other    (first_y[FIRST_STAGES-2]),
+      .base     (first_x),
+      .other    (first_y),
       .subtract (dir_use[COMP_POSITION][0]),
       .addend   (state_read.re),
       .out_value(start_re)
@@ -251,70 +231,52 @@ module tgl_qrd_unit
       .ADDEND(1'b1)
   ) u_comp_im (
       .clk      (clk),
-      .base     (first_y[FIRST_STAGES-2]),
-      .other    (first_x[FIRST_STAGES-2]),
+      .base     (first_y),
+      .other    (first_x),
       .subtract (!dir_use[COMP_POSITION][0]),
       .addend   (state_read.im),
       .out_value(start_im)
   );
 
   // SECOND ENGINES
-  word_t re_x[SECOND_STAGES-1];
-  word_t re_y[SECOND_STAGES-1];
-  word_t im_x[SECOND_STAGES-1];
-  word_t im_y[SECOND_STAGES-1];
-  word_t re_in_x[SECOND_STAGES-1];
-  word_t re_in_y[SECOND_STAGES-1];
-  word_t im_in_x[SECOND_STAGES-1];
-  word_t im_in_y[SECOND_STAGES-1];
+  word_t re_x;
+  word_t re_y;
+  word_t im_x;
+  word_t im_y;
 
-  for (genvar stage = 0; stage < SECOND_STAGES - 1; stage++) begin : g_second
-    if (stage == 0) begin : g_head
-      assign re_in_x[stage] = start_re[0];
-      assign re_in_y[stage] = start_re[1];
-      assign im_in_x[stage] = start_im[0];
-      assign im_in_y[stage] = start_im[1];
-    end else begin : g_body
-      assign re_in_x[stage] = re_x[stage-1];
-      assign re_in_y[stage] = re_y[stage-1];
-      assign im_in_x[stage] = im_x[stage-1];
-      assign im_in_y[stage] = im_y[stage-1];
-    end
+  tgl_cordic_chain #(
+      .W(W),
+      .FIRST(1),
+      .STAGES(SECOND_STAGES - 1),
+      .HEAD(1'b0),
+      .VECTORING(1'b0)
+  ) u_re (
+      .clk    (clk),
+      .x_in   (start_re[0]),
+      .y_in   (start_re[1]),
+      .negate (1'b0),
+      .dir_in (dir_use[CELL_LATENCY-2:FIRST_STAGES]),
+      .dir_out(unused_dir_re),
+      .x_out  (re_x),
+      .y_out  (re_y)
+  );
 
-    tgl_cordic_stage #(
-        .W(W),
-        .FIRST(2 * stage + 1),
-        .COUNT(2),
-        .VECTORING(1'b0),
-        .NEGATE(1'b0)
-    ) u_re (
-        .clk    (clk),
-        .x_in   (re_in_x[stage]),
-        .y_in   (re_in_y[stage]),
-        .negate (1'b0),
-        .dir_in (dir_use[FIRST_STAGES+stage]),
-        .dir_out(unused_dir_re[stage]),
-        .x_out  (re_x[stage]),
-        .y_out  (re_y[stage])
-    );
-
-    tgl_cordic_stage #(
-        .W(W),
-        .FIRST(2 * stage + 1),
-        .COUNT(2),
-        .VECTORING(1'b0),
-        .NEGATE(1'b0)
-    ) u_im (
-        .clk    (clk),
-        .x_in   (im_in_x[stage]),
-        .y_in   (im_in_y[stage]),
-        .negate (1'b0),
-        .dir_in (dir_use[FIRST_STAGES+stage]),
-        .dir_out(unused_dir_im[stage]),
-        .x_out  (im_x[stage]),
-        .y_out  (im_y[stage])
-    );
-  end
+  tgl_cordic_chain #(
+      .W(W),
+      .FIRST(1),
+      .STAGES(SECOND_STAGES - 1),
+      .HEAD(1'b0),
+      .VECTORING(1'b0)
+  ) u_im (
+      .clk    (clk),
+      .x_in   (start_im[0]),
+      .y_in   (start_im[1]),
+      .negate (1'b0),
+      .dir_in (dir_use[CELL_LATENCY-2:FIRST_STAGES]),
+      .dir_out(unused_dir_im),
+      .x_out  (im_x),
+      .y_out  (im_y)
+  );
 
   // FINAL COMPENSATION
   logic   second_dir_last;
@@ -329,8 +291,8 @@ module tgl_qrd_unit
       .ADDEND(1'b0)
   ) u_state_re (
       .clk      (clk),
-      .base     (re_x[SECOND_STAGES-2]),
-      .other    (re_y[SECOND_STAGES-2]),
+      .base     (re_x),
+      .other    (re_y),
       .subtract (second_dir_last),
       .addend   ('0),
       .out_value(state_new.re)
@@ -343,8 +305,8 @@ module tgl_qrd_unit
       .ADDEND(1'b0)
   ) u_state_im (
       .clk      (clk),
-      .base     (im_x[SECOND_STAGES-2]),
-      .other    (im_y[SECOND_STAGES-2]),
+      .base     (im_x),
+      .other    (im_y),
       .subtract (second_dir_last),
       .addend   ('0),
       .out_value(state_new.im)
@@ -357,8 +319,8 @@ module tgl_qrd_unit
       .ADDEND(1'b0)
   ) u_x_re (
       .clk      (clk),
-      .base     (re_y[SECOND_STAGES-2]),
-      .other    (re_x[SECOND_STAGES-2]),
+      .base     (re_y),
+      .other    (re_x),
       .subtract (!second_dir_last),
       .addend   ('0),
       .out_value(x_out.re)
@@ -371,8 +333,8 @@ module tgl_qrd_unit
       .ADDEND(1'b0)
   ) u_x_im (
       .clk      (clk),
-      .base     (im_y[SECOND_STAGES-2]),
-      .other    (im_x[SECOND_STAGES-2]),
+      .base     (im_y),
+      .other    (im_x),
       .subtract (!second_dir_last),
       .addend   ('0),
       .out_value(x_out.im)

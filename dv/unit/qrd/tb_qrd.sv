@@ -5,11 +5,11 @@ module tb_qrd;
 
   localparam int MAX_MATRICES = 512;
   localparam int ROWS = MAX_PORTS;
-  localparam int BEATS = 1 + 2 * MAX_LAYERS;
+  localparam int BEATS = PREP_BEATS_QR;
   localparam int HDR_W = $bits(mat_hdr_t);
   localparam int MAT_WORD_W = HDR_W + 4 + 1 + MAX_LAYERS * 2 * DATA_W;
   localparam int PREP_WORD_W = 3 + 4 + 1 + PREP_W;
-  localparam int LATENCY_MAX = 400;
+  localparam int LATENCY_MAX = 417;  // 400 to the last of 17 beats, plus 17 real-form beats
   localparam int INTERVAL_MAX = 336;
   localparam int TIMEOUT_CYCLES = 2_000_000;
 

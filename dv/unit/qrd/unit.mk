@@ -19,15 +19,14 @@ QRD_RUNS := \
   corner:corner_$(SEED):+READY_PCT=100 \
   corner_backpressure:corner_$(SEED):+READY_PCT=40+GAP_PCT=10
 
-$(QRD_BUILD)/random_a_%.txt: $(wildcard $(QRD_MODEL_DIR)/tgl_model/*.py)
+# The vectors take the model's complex QR outputs into the real form of the context beats.
+$(QRD_BUILD)/random_a_%.txt: $(QRD_DIR)/corner_vectors.py $(wildcard $(QRD_MODEL_DIR)/tgl_model/*.py)
 	@mkdir -p $(QRD_BUILD)
-	cd $(QRD_MODEL_DIR) && python3 -m tgl_model.vectors qrd --seed $* --count $(QRD_COUNT) \
-	  --out $(abspath $@) --readmemh
+	python3 $(QRD_DIR)/corner_vectors.py --style random --seed $* --count $(QRD_COUNT) --out $@
 
-$(QRD_BUILD)/random_b_%.txt: $(wildcard $(QRD_MODEL_DIR)/tgl_model/*.py)
+$(QRD_BUILD)/random_b_%.txt: $(QRD_DIR)/corner_vectors.py $(wildcard $(QRD_MODEL_DIR)/tgl_model/*.py)
 	@mkdir -p $(QRD_BUILD)
-	cd $(QRD_MODEL_DIR) && python3 -m tgl_model.vectors qrd --seed $$(( $* + 1000 )) --count $(QRD_COUNT) \
-	  --out $(abspath $@) --readmemh
+	python3 $(QRD_DIR)/corner_vectors.py --style random --seed $$(( $* + 1000 )) --count $(QRD_COUNT) --out $@
 
 $(QRD_BUILD)/corner_%.txt: $(QRD_DIR)/corner_vectors.py $(wildcard $(QRD_MODEL_DIR)/tgl_model/*.py)
 	@mkdir -p $(QRD_BUILD)
@@ -47,5 +46,5 @@ run-unit_qrd: $(QRD_BUILD)/random_a_$(SEED).txt $(QRD_BUILD)/random_b_$(SEED).tx
 	else touch $(RESULTS_DIR)/unit_qrd.fail; echo "FAIL unit_qrd"; fi
 
 # $(call qrd_run,NAME,VECTORS,PLUSARGS)
-qrd_run = count=$$(grep -c '^P 0' $(QRD_BUILD)/$(2).txt); \
+qrd_run = count=$$(grep -c '^P 0 0 ' $(QRD_BUILD)/$(2).txt); \
   $(call run_test,unit_qrd_$(1),tb_qrd,$(QRD_SOURCES) +VECTORS=$(QRD_BUILD)/$(2).txt +COUNT=$$count $(3))
