@@ -1,0 +1,501 @@
+module tb_lll;
+  import tgl_pkg::*;
+
+  localparam int MAX_CONTEXTS = 512;
+  localparam int IN_BEATS = PREP_BEATS_QR;
+  localparam int OUT_BEATS = PREP_BEATS_LLL;
+  localparam int IN_BEAT_W = 520;
+  localparam int OUT_BEAT_W = 532;
+  localparam int HDR_W = $bits(mat_hdr_t);
+  localparam int ROW_W = MAX_LAYERS * 2 * DATA_W;
+  localparam int MATRIX_INTERVAL = 336;
+  localparam int SLOW_CONTEXTS = 24;  // longest-running contexts that open the interval and back-to-back phases
+  localparam int WATCHDOG_CYCLES = 5000;
+  localparam longint TIMEOUT_CYCLES = 400_000;
+
+  // PHASES
+  localparam int PHASES = 5;
+  localparam int PHASE_RANDOM = 0;
+  localparam int PHASE_INTERVAL = 1;
+  localparam int PHASE_BACK_TO_BACK = 2;
+  localparam int PHASE_HARD_RESET = 3;
+  localparam int PHASE_DATAPATH_RESET = 4;
+  localparam int RESET_CONTEXT = 2;  // context of a reset phase cut by its reset
+  localparam int RESET_BEAT = 20;
+
+  // VECTORS
+  logic [31:0] plan_mem[PHASES];
+  logic [127:0] hdr_mem[MAX_CONTEXTS];
+  logic [IN_BEAT_W-1:0] in_mem[MAX_CONTEXTS*IN_BEATS];
+  logic [OUT_BEAT_W-1:0] out_mem[MAX_CONTEXTS*OUT_BEATS];
+  logic [ROW_W-1:0] channel_mem[MAX_CONTEXTS*MAX_PORTS];
+  logic [MAX_LEVELS*MAX_LEVELS*32-1:0] extension_mem[MAX_CONTEXTS];
+  int phase_first[PHASES];
+  int phase_count[PHASES];
+  int contexts;
+  string vector_dir;
+  int max_messages;
+  int dump_context;  // context whose output beats are printed, for debugging
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/tests/unit_lll";
+    if (!$value$plusargs("max_messages=%d", max_messages)) max_messages = 30;
+    if (!$value$plusargs("dump_context=%d", dump_context)) dump_context = -1;
+    $readmemh({vector_dir, "/plan.hex"}, plan_mem);
+    contexts = 0;
+    for (int p = 0; p < PHASES; p++) begin
+      phase_first[p] = contexts;
+      phase_count[p] = int'(plan_mem[p]);
+      contexts += phase_count[p];
+    end
+    if (contexts < 1 || contexts > MAX_CONTEXTS)
+      $fatal(1, "tb_lll: %0d contexts in %s", contexts, vector_dir);
+    if (phase_count[PHASE_INTERVAL] < SLOW_CONTEXTS || phase_count[PHASE_BACK_TO_BACK] < SLOW_CONTEXTS
+        || phase_count[PHASE_HARD_RESET] <= RESET_CONTEXT + 1 || phase_count[PHASE_DATAPATH_RESET] <= RESET_CONTEXT + 1)
+      $fatal(1, "tb_lll: phases too short in %s", vector_dir);
+    $readmemh({vector_dir, "/hdr.hex"}, hdr_mem, 0, contexts - 1);
+    $readmemh({vector_dir, "/in.hex"}, in_mem, 0, contexts * IN_BEATS - 1);
+    $readmemh({vector_dir, "/out.hex"}, out_mem, 0, contexts * OUT_BEATS - 1);
+    $readmemh({vector_dir, "/channel.hex"}, channel_mem, 0, contexts * MAX_PORTS - 1);
+    $readmemh({vector_dir, "/extension.hex"}, extension_mem, 0, contexts - 1);
+  end
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle;
+
+  always #1.356 clk = !clk;
+
+  // DUT
+  tgl_ctl_if ctl ();
+  tgl_prep_if prep_in ();
+  tgl_prep_if prep_out ();
+  tgl_mat_if mat ();
+
+  tgl_lll u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl),
+      .prep_in (prep_in),
+      .prep_out(prep_out)
+  );
+
+  assign ctl.flush      = 1'b0;
+  assign ctl.drain_req  = 1'b0;
+  assign ctl.drain_done = 1'b0;
+
+  // INVARIANTS
+  // The sorted channel, as the QR array would see it, and the model's product of the sigma I rows reach
+  // the monitor on ports of their own.
+  int monitor_checked;
+  int monitor_failed;
+  logic extension_valid;
+  logic [MAX_LEVELS*MAX_LEVELS*32-1:0] extension;
+
+  tb_prep_monitor #(
+      .BOUNDS_BEAT(1'b0)
+  ) u_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_reset       (ctl.dp_reset),
+      .mat            (mat),
+      .prep_in        (prep_in),
+      .prep_out       (prep_out),
+      .extension_valid(extension_valid),
+      .extension      (extension),
+      .checked        (monitor_checked),
+      .failed         (monitor_failed)
+  );
+
+  assign mat.ready = 1'b1;
+
+  // BOOKKEEPING
+  int expected[$];  // contexts whose output is due, in order
+  longint in_last_cycle[MAX_CONTEXTS];
+  longint out_last_cycle[MAX_CONTEXTS];
+  lll_status_t out_status[MAX_CONTEXTS];
+  logic checked_ok[MAX_CONTEXTS];
+  int out_beat;
+  int checked;
+  int lost;
+  int mismatches;
+  int failures;
+  int messages;
+  longint last_progress;
+  logic in_reset;
+  logic sending;
+  int ready_percent;
+  int hold_cycles;
+
+  function automatic void fail(input string text);
+    failures++;
+    messages++;
+    if (messages <= max_messages) $error("tb_lll: %s", text);
+  endfunction
+
+  // STIMULUS
+  // The testbench drives at the falling edge and counts handshakes at the rising edge, so the result
+  // does not depend on the order in which the simulator runs processes at one edge.
+  int in_context;  // context and beat on prep_in
+  int in_beat;
+  int in_taken;
+
+  task automatic send_matrix(input int c);
+    for (int k = 0; k < MAX_PORTS; k++) begin
+      mat.valid = 1'b1;
+      mat.row_index = 4'(k);
+      mat.last = k == MAX_PORTS - 1;
+      mat.hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+      mat.row = channel_mem[c*MAX_PORTS+k];
+      extension_valid = k == 0;
+      extension = extension_mem[c];
+      @(negedge clk);
+    end
+    mat.valid = 1'b0;
+    extension_valid = 1'b0;
+  endtask
+
+  // Returns early when the context's planned reset cuts it. The matrix runs beside the first QR beats,
+  // so it does not slow back-to-back traffic, and it is complete before a planned reset.
+  task automatic send_context(input int c, input int gap_percent, input int cut_beat,
+                              input logic datapath);
+    fork
+      send_matrix(c);
+    join_none
+    for (int b = 0; b < IN_BEATS; b++) begin
+      logic [IN_BEAT_W-1:0] word;
+      int taken;
+      if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
+        prep_in.valid = 1'b0;
+        repeat ($urandom_range(1, 6)) @(negedge clk);
+      end
+      word = in_mem[c*IN_BEATS+b];
+      in_context = c;
+      in_beat = b;
+      prep_in.valid = 1'b1;
+      prep_in.last = b == IN_BEATS - 1;
+      prep_in.kind = prep_kind_e'(word[518:516]);
+      prep_in.index = word[515:512];
+      prep_in.hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+      prep_in.status = '0;
+      prep_in.data = word[511:0];
+      taken = in_taken;
+      do @(negedge clk); while (in_taken == taken);
+      if (b == cut_beat) begin
+        prep_in.valid = 1'b0;
+        apply_reset(datapath);
+        return;
+      end
+    end
+    prep_in.valid = 1'b0;
+    prep_in.data  = 'x;
+  endtask
+
+  // Every context in flight is lost, and the next one starts clean.
+  task automatic apply_reset(input logic datapath);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    if (datapath) ctl.dp_reset = 1'b1;
+    else rst_n = 1'b0;
+    repeat (datapath ? SOFT_RESET_CYCLES : 8) @(negedge clk);
+    ctl.dp_reset = 1'b0;
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic run_phase(input int phase);
+    int first;
+    longint start;
+
+    first = phase_first[phase];
+    for (int n = 0; n < phase_count[phase]; n++) begin
+      int c;
+      c = first + n;
+      case (phase)
+        PHASE_RANDOM: begin
+          repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 40) : 0) @(negedge clk);
+          send_context(c, 15, -1, 1'b0);
+        end
+        PHASE_INTERVAL: begin
+          if (n == 0) start = cycle;
+          while (cycle < start + longint'(n) * MATRIX_INTERVAL) @(negedge clk);
+          send_context(c, 0, -1, 1'b0);
+        end
+        PHASE_BACK_TO_BACK: send_context(c, 0, -1, 1'b0);
+        default: begin
+          send_context(c, 10, (n == RESET_CONTEXT) ? RESET_BEAT : -1,
+                       phase == PHASE_DATAPATH_RESET);
+        end
+      endcase
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    ctl.dp_reset = 1'b0;
+    prep_in.valid = 1'b0;
+    prep_in.last = 1'b0;
+    mat.valid = 1'b0;
+    extension_valid = 1'b0;
+    ready_percent = 100;
+    hold_cycles = 0;
+    out_beat = 0;
+    checked = 0;
+    lost = 0;
+    mismatches = 0;
+    failures = 0;
+    messages = 0;
+    in_taken = 0;
+    in_context = 0;
+    in_beat = 0;
+    sending = 1'b1;
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      checked_ok[c] = 1'b0;
+      out_status[c] = '0;
+      in_last_cycle[c] = 0;
+      out_last_cycle[c] = 0;
+    end
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    ready_percent = 60;
+    run_phase(PHASE_RANDOM);
+    wait_idle();
+    ready_percent = 100;
+    run_phase(PHASE_INTERVAL);
+    wait_idle();
+    run_phase(PHASE_BACK_TO_BACK);
+    wait_idle();
+    ready_percent = 70;
+    run_phase(PHASE_HARD_RESET);
+    wait_idle();
+    run_phase(PHASE_DATAPATH_RESET);
+    wait_idle();
+    sending = 1'b0;
+    repeat (20) @(negedge clk);
+    finish_test();
+  end
+
+  task automatic wait_idle();
+    while (expected.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // BACKPRESSURE
+  // Random phases also hold ready low for up to 200 cycles now and then.
+  always @(negedge clk) begin
+    if (ready_percent >= 100) begin
+      prep_out.ready = 1'b1;
+    end else if (hold_cycles > 0) begin
+      hold_cycles--;
+      prep_out.ready = 1'b0;
+    end else if ($urandom_range(999) == 0) begin
+      hold_cycles = $urandom_range(20, 200);
+      prep_out.ready = 1'b0;
+    end else begin
+      prep_out.ready = $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // HANDSHAKES
+  // A beat in the cycle where a reset is first seen is dropped by the reset, and nothing may be
+  // valid after that cycle until the reset is released.
+  initial cycle = 0;
+  initial in_reset = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl.dp_reset) begin
+      if (in_reset && prep_out.valid) fail("prep_out valid during reset");
+      if (!in_reset) begin
+        lost += expected.size();
+        expected.delete();
+        out_beat = 0;
+      end
+      in_reset = 1'b1;
+    end else begin
+      in_reset = 1'b0;
+      if (prep_out.valid && prep_out.ready) begin
+        last_progress = cycle;
+        if (expected.size() == 0) begin
+          fail($sformatf("output beat %0d without a context", out_beat));
+        end else begin
+          check_beat(expected[0], out_beat);
+          out_beat++;
+          if (out_beat == OUT_BEATS) begin
+            out_last_cycle[expected[0]] = cycle;
+            checked++;
+            void'(expected.pop_front());
+            out_beat = 0;
+          end
+        end
+      end
+      if (prep_in.valid && prep_in.ready) begin
+        last_progress = cycle;
+        if (in_beat == 0) expected.push_back(in_context);
+        if (in_beat == IN_BEATS - 1) in_last_cycle[in_context] = cycle;
+        in_taken++;
+      end
+    end
+    cycle++;
+  end
+
+  task automatic check_beat(input int c, input int b);
+    logic [OUT_BEAT_W-1:0] word;
+    logic bad;
+
+    word = out_mem[c*OUT_BEATS+b];
+    if (c == dump_context) begin
+      $display("tb_lll: context %0d beat %0d status %h data %h", c, b, prep_out.status,
+               prep_out.data);
+    end
+    if (b == 0) begin
+      out_status[c] = prep_out.status;
+      checked_ok[c] = 1'b1;
+    end
+    bad = prep_out.kind !== prep_kind_e'(word[518:516]) || prep_out.index !== word[515:512]
+        || prep_out.status !== word[530:520] || prep_out.last !== (b == OUT_BEATS - 1)
+        || prep_out.hdr !== mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+    if (bad) begin
+      fail($sformatf(
+           "context %0d beat %0d: kind %0d index %0d status %h last %b, expected %0d %0d %h %b%s",
+           c,
+           b,
+           prep_out.kind,
+           prep_out.index,
+           prep_out.status,
+           prep_out.last,
+           word[518:516],
+           word[515:512],
+           word[530:520],
+           b == OUT_BEATS - 1,
+           (prep_out.hdr !== mat_hdr_t'(hdr_mem[c][HDR_W-1:0])) ? ", header differs" : ""
+           ));
+    end
+    if (prep_out.data !== word[511:0]) begin
+      bad = 1'b1;
+      for (int w = 0; w < PREP_W / 8; w++) begin
+        if (prep_out.data[8*w+:8] !== word[8*w+:8]) begin
+          fail($sformatf(
+               "context %0d beat %0d (kind %0d index %0d): first differing byte %0d is %h, expected %h",
+               c,
+               b,
+               word[518:516],
+               word[515:512],
+               w,
+               prep_out.data[8*w+:8],
+               word[8*w+:8]
+               ));
+          break;
+        end
+      end
+    end
+    if (bad) begin
+      if (checked_ok[c]) mismatches++;
+      checked_ok[c] = 1'b0;
+    end
+  endtask
+
+  // WATCHDOG
+  initial last_progress = 0;
+
+  always @(posedge clk) begin
+    if (sending && cycle - last_progress > WATCHDOG_CYCLES) begin
+      fail($sformatf(
+           "watchdog: no beat in or out for %0d cycles, %0d contexts due",
+           WATCHDOG_CYCLES,
+           expected.size()
+           ));
+      finish_test();
+    end
+    if (cycle > TIMEOUT_CYCLES) begin
+      fail($sformatf("still running after %0d cycles", TIMEOUT_CYCLES));
+      finish_test();
+    end
+  end
+
+  // FIGURES AND RESULT
+  task automatic finish_test();
+    longint latency_worst;
+    longint span;
+    int interval;
+    int first;
+    int cap_seen[4];
+    int overflow_seen;
+    int degenerate_seen;
+
+    // latency at the 336-cycle cadence, cap 16
+    latency_worst = 0;
+    first = phase_first[PHASE_INTERVAL];
+    for (int c = first; c < first + phase_count[PHASE_INTERVAL]; c++) begin
+      mat_hdr_t hdr;
+      hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+      if (hdr.swap_cap == DEFAULT_SWAP_CAP && out_last_cycle[c] - in_last_cycle[c] > latency_worst)
+        latency_worst = out_last_cycle[c] - in_last_cycle[c];
+    end
+
+    // sustained interval over the slow contexts sent back to back, at both ends of the unit
+    first = phase_first[PHASE_BACK_TO_BACK];
+    span  = out_last_cycle[first+SLOW_CONTEXTS-1] - out_last_cycle[first];
+    if (in_last_cycle[first+SLOW_CONTEXTS-1] - in_last_cycle[first] > span)
+      span = in_last_cycle[first+SLOW_CONTEXTS-1] - in_last_cycle[first];
+    interval = int'((span + SLOW_CONTEXTS - 2) / (SLOW_CONTEXTS - 1));
+
+    // flags the plan asks for, as the unit reported them
+    cap_seen = '{0, 0, 0, 0};
+    overflow_seen = 0;
+    degenerate_seen = 0;
+    for (int c = 0; c < contexts; c++) begin
+      lll_status_t status;
+      mat_hdr_t hdr;
+      if (!checked_ok[c]) continue;
+      status = out_status[c];
+      hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+      if (status.cap_reached) begin
+        case (int'(hdr.swap_cap))
+          0: cap_seen[0]++;
+          1: cap_seen[1]++;
+          16: cap_seen[2]++;
+          default: cap_seen[3]++;
+        endcase
+      end
+      overflow_seen += int'(status.overflow);
+      degenerate_seen += int'(status.degenerate);
+    end
+
+    $display("tb_lll: %0d of %0d contexts checked, %0d differ from the model, %0d lost to resets",
+             checked, contexts, mismatches, lost);
+    $display("tb_lll: CAP at caps 0, 1, 16 and 255: %0d %0d %0d %0d, OVERFLOW %0d, DEGENERATE %0d",
+             cap_seen[0], cap_seen[1], cap_seen[2], cap_seen[3], overflow_seen, degenerate_seen);
+    $display("tb_lll: monitor checked %0d contexts, %0d failed its invariants", monitor_checked,
+             monitor_failed);
+    $display("FIGURE lll_latency_worst %0d cycles", latency_worst);
+    $display("FIGURE lll_interval %0d cycles", interval);
+
+    if (latency_worst > LLL_LAT_MAX)
+      fail($sformatf("latency %0d above %0d", latency_worst, LLL_LAT_MAX));
+    if (latency_worst == 0) fail("no latency measured");
+    if (interval > MATRIX_INTERVAL)
+      fail($sformatf("interval %0d above %0d", interval, MATRIX_INTERVAL));
+    if (interval <= 0) fail("no interval measured");
+
+    // Each of the two resets cuts the context it lands in and may take a few before it.
+    if (checked + lost != contexts || lost < 2 || lost > 8)
+      fail($sformatf("%0d checked and %0d lost of %0d contexts", checked, lost, contexts));
+    if (mismatches != 0) fail($sformatf("%0d contexts differ from the model", mismatches));
+    if (monitor_failed != 0 || monitor_checked != checked)
+      fail($sformatf(
+           "monitor: %0d passed, %0d failed, %0d checked here",
+           monitor_checked,
+           monitor_failed,
+           checked
+           ));
+    if (cap_seen[0] == 0 || cap_seen[1] == 0 || cap_seen[2] == 0 || overflow_seen == 0 || degenerate_seen == 0)
+      fail("a status flag of the plan was never reported");
+
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", failures);
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,355 @@
+// Stream, order, range and latency checks of the lattice reduction unit, bound into every instance.
+module tgl_lll_check
+  import tgl_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          dp_reset,
+    input logic                          in_valid,
+    input logic                          in_ready,
+    input logic                          in_last,
+    input prep_kind_e                    in_kind,
+    input logic        [       3:0]      in_index,
+    input mat_hdr_t                      in_hdr,
+    input logic        [PREP_W-1:0]      in_data,
+    input logic                          out_valid,
+    input logic                          out_ready,
+    input logic                          out_last,
+    input prep_kind_e                    out_kind,
+    input logic        [       3:0]      out_index,
+    input mat_hdr_t                      out_hdr,
+    input lll_status_t                   out_status,
+    input logic        [PREP_W-1:0]      out_data,
+    input logic        [       1:0]      log_valid,      // per engine
+    input logic        [       1:0]      log_ready,
+    input logic        [       1:0][2:0] log_count,
+    input logic        [       1:0]      reduce_we,
+    input logic        [       1:0]      swap_we,
+    input logic        [       1:0]      group_we,
+    input logic        [       1:0]      final_start,
+    input logic        [       1:0]      final_resolve,  // a group is made or dropped
+    input logic        [       1:0]      final_done,
+    input logic        [       1:0][4:0] engine_n
+);
+
+  localparam int LEVELS = MAX_LEVELS;
+  localparam int IN_FLIGHT = 4;  // two engines, one of them refilling, and the output register
+  localparam int ORDER_W = $clog2(IN_FLIGHT);
+  localparam int T_BYTES = PREP_W / T_W;
+  localparam int LOG_DEPTH = 4;
+
+  logic reset;
+  assign reset = !rst_n || dp_reset;
+
+  // HANDSHAKES
+  assert property (@(posedge clk) disable iff (reset) in_valid && !in_ready |=> in_valid && $stable(
+      {in_kind, in_index, in_last, in_hdr, in_data}
+  ))
+  else $error("reduction input beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (reset) out_valid && !out_ready |=> out_valid && $stable(
+      {out_kind, out_index, out_last, out_hdr, out_status, out_data}
+  ))
+  else $error("reduction output beat changed while stalled");
+
+  for (genvar engine = 0; engine < 2; engine++) begin : g_engine
+    assert property (@(posedge clk) disable iff (reset)
+        log_valid[engine] && !log_ready[engine] |=> log_valid[engine])
+    else $error("engine %0d dropped a swap waiting for the Q log", engine);
+
+    assert property (@(posedge clk) disable iff (reset) int'(log_count[engine]) <= LOG_DEPTH)
+    else $error("engine %0d holds %0d swaps in a log of %0d", engine, log_count[engine], LOG_DEPTH);
+
+    assert property (@(posedge clk) disable iff (reset)
+        log_valid[engine] && log_ready[engine] |=> log_count[engine] != '0)
+    else $error("engine %0d lost a logged swap", engine);
+
+    assert property (@(posedge clk) disable iff (reset) $onehot0(
+        {reduce_we[engine], swap_we[engine], group_we[engine]}
+    ))
+    else $error("engine %0d has two writers of its state in one cycle", engine);
+
+    // An overflowing group is dropped, and the groups below it still run.
+    int resolved;
+
+    always_ff @(posedge clk) begin
+      if (reset || final_start[engine]) resolved <= 0;
+      else if (final_resolve[engine]) resolved <= resolved + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (reset) $rose(
+        final_done[engine]
+    ) && engine_n[engine] >= 5'd2 |-> resolved == int'(engine_n[engine]) - 1)
+    else
+      $error(
+          "engine %0d resolved %0d final groups of %0d",
+          engine,
+          resolved,
+          int'(engine_n[engine]) - 1
+      );
+  end
+
+  // The shared final size reduction commits one group at a time.
+  assert property (@(posedge clk) disable iff (reset) $onehot0(group_we))
+  else $error("final size reduction committed groups of both engines in one cycle");
+
+  // BEAT ORDER
+  int in_beat;
+  int out_beat;
+  mat_hdr_t in_hdr_held;
+  mat_hdr_t out_hdr_held;
+  lll_status_t out_status_held;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      in_beat  <= 0;
+      out_beat <= 0;
+    end else begin
+      if (in_valid && in_ready) begin
+        in_beat <= in_last ? 0 : in_beat + 1;
+        if (in_beat == 0) in_hdr_held <= in_hdr;
+      end
+      if (out_valid && out_ready) begin
+        out_beat <= out_last ? 0 : out_beat + 1;
+        if (out_beat == 0) begin
+          out_hdr_held <= out_hdr;
+          out_status_held <= out_status;
+        end
+      end
+    end
+  end
+
+  function automatic prep_kind_e in_kind_of(input int beat);
+    if (beat < 2) return PREP_DIAG;
+    if (beat < 2 + LEVELS) return PREP_RCOL;
+    return PREP_QROW;
+  endfunction
+
+  function automatic int in_index_of(input int beat);
+    if (beat < 2) return beat;
+    if (beat < 2 + LEVELS) return beat - 2;
+    return beat - 2 - LEVELS;
+  endfunction
+
+  function automatic prep_kind_e out_kind_of(input int beat);
+    if (beat < 4) return PREP_TINV;
+    if (beat < 8) return PREP_T;
+    return in_kind_of(beat - 8);
+  endfunction
+
+  function automatic int out_index_of(input int beat);
+    if (beat < 4) return beat;
+    if (beat < 8) return beat - 4;
+    return in_index_of(beat - 8);
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset) in_valid |-> in_kind == in_kind_of(
+      in_beat
+  ) && int'(in_index) == in_index_of(
+      in_beat
+  ) && in_last == (in_beat == PREP_BEATS_QR - 1))
+  else
+    $error(
+        "reduction input beat %0d out of order (kind %0d index %0d)", in_beat, in_kind, in_index
+    );
+
+  assert property (@(posedge clk) disable iff (reset) out_valid |-> out_kind == out_kind_of(
+      out_beat
+  ) && int'(out_index) == out_index_of(
+      out_beat
+  ) && out_last == (out_beat == PREP_BEATS_LLL - 1))
+  else
+    $error(
+        "reduction output beat %0d out of order (kind %0d index %0d)", out_beat, out_kind, out_index
+    );
+
+  assert property (@(posedge clk) disable iff (reset) in_valid && in_beat != 0 |-> in_hdr == in_hdr_held)
+  else $error("header changed within an input context");
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && out_beat != 0 |-> out_hdr == out_hdr_held && out_status == out_status_held)
+  else $error("header or status changed within an output context");
+
+  // CONTEXT ORDER
+  // Each context leaves with the header it came with, in arrival order.
+  mat_hdr_t order_hdr[IN_FLIGHT];
+  longint order_first[IN_FLIGHT];
+  longint order_last[IN_FLIGHT];
+  logic [ORDER_W-1:0] order_head;
+  logic [ORDER_W-1:0] order_tail;
+  int order_count;
+  longint cycle;
+  longint first_in_cycle;
+  longint last_stall;
+  longint popped_first;  // first input beat of the context that left last
+  longint last_long_exit;  // a context with a cap above 16 left
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      order_head     <= '0;
+      order_tail     <= '0;
+      order_count    <= 0;
+      cycle          <= 0;
+      last_stall     <= -1;
+      popped_first   <= 0;
+      last_long_exit <= -1;
+    end else begin
+      cycle <= cycle + 1;
+      if (out_valid && !out_ready) last_stall <= cycle;
+      if (in_valid && in_ready && in_beat == 0) first_in_cycle <= cycle;
+      if (in_valid && in_ready && in_last) begin
+        order_hdr[order_tail]   <= in_hdr;
+        order_first[order_tail] <= in_beat == 0 ? cycle : first_in_cycle;
+        order_last[order_tail]  <= cycle;
+        order_tail              <= order_tail + 1'b1;
+      end
+      if (out_valid && out_ready && out_last) begin
+        order_head   <= order_head + 1'b1;
+        popped_first <= order_first[order_head];
+        if (out_hdr.swap_cap > CAP_W'(DEFAULT_SWAP_CAP)) last_long_exit <= cycle;
+      end
+      order_count <= order_count + int'(in_valid && in_ready && in_last) - int'(out_valid && out_ready && out_last);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (reset) order_count <= IN_FLIGHT)
+  else $error("%0d contexts in the reduction unit", order_count);
+
+  assert property (@(posedge clk) disable iff (reset) out_valid |-> order_count > 0)
+  else $error("reduction output beat with no context inside");
+
+  assert property (@(posedge clk) disable iff (reset) out_valid |-> out_hdr == order_hdr[order_head])
+  else $error("context left out of order or with a changed header");
+
+  // RESULT RANGES
+  function automatic logic t_in_range(input logic [PREP_W-1:0] data);
+    for (int entry = 0; entry < T_BYTES; entry++) begin
+      if (data[T_W*entry+:T_W] == 8'h80) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic rcol_ok(input logic [PREP_W-1:0] data, input int col);
+    for (int row = 0; row < LEVELS; row++) begin
+      if (row == col && data[DATA_W*row+DATA_W-1]) return 1'b0;
+      if (row > col && data[DATA_W*row+:DATA_W] != '0) return 1'b0;
+    end
+    return data[PREP_W-1:LEVELS*DATA_W] == '0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && (out_kind == PREP_T || out_kind == PREP_TINV) |-> t_in_range(
+      out_data
+  ))
+  else $error("T or Tinv entry outside [-127, 127] in beat %0d", out_beat);
+
+  assert property (@(posedge clk) disable iff (reset) out_valid && out_kind == PREP_RCOL |-> rcol_ok(
+      out_data, int'(out_index)
+  ))
+  else
+    $error("reduced R column %0d is not upper triangular with a non-negative diagonal", out_index);
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid |-> out_status.swaps <= out_hdr.swap_cap &&
+      (!out_status.cap_reached || out_status.swaps == out_hdr.swap_cap))
+  else $error("status swaps %0d against cap %0d", out_status.swaps, out_hdr.swap_cap);
+
+  // SIZE CONDITION
+  // Every reduced column meets the size condition unless OVERFLOW or DEGENERATE is set, with the
+  // tolerance R[j][j] / 2 + 2^-9 R[j][j] + 2 codes.
+  logic signed [DATA_W-1:0] r_out[LEVELS][LEVELS];  // [row][column]
+
+  always_ff @(posedge clk) begin
+    if (out_valid && out_ready && out_kind == PREP_RCOL) begin
+      for (int row = 0; row < LEVELS; row++) r_out[row][out_index] <= out_data[DATA_W*row+:DATA_W];
+    end
+  end
+
+  function automatic logic size_reduced(input logic [PREP_W-1:0] last_column, input int n);
+    logic signed [DATA_W-1:0] entry;
+    logic signed [DATA_W-1:0] diagonal;
+    for (int col = 1; col < n; col++) begin
+      for (int row = 0; row < col; row++) begin
+        entry = col == LEVELS - 1 ? last_column[DATA_W*row+:DATA_W] : r_out[row][col];
+        diagonal = r_out[row][row];
+        if (512 * (entry < 0 ? -int'(entry) : int'(entry)) > 257 * int'(diagonal) + 1024)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int levels_of(input int layers);
+    return layers > MAX_LAYERS ? LEVELS : 2 * layers;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && out_kind == PREP_RCOL && int'(out_index) == LEVELS - 1 &&
+      !out_status.overflow && !out_status.degenerate |-> size_reduced(
+      out_data, levels_of(int'(out_hdr.layers))
+  ))
+  else $error("reduced R misses the size condition without OVERFLOW or DEGENERATE");
+
+  // LATENCY
+  // The bound is checked for a context with a cap of at most 16 when, since the previous context began
+  // to arrive, the output was never stalled and no context with a larger cap left, because either can
+  // still hold this one behind the previous context.
+  logic latency_clean;
+
+  assign latency_clean = out_hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && last_stall < popped_first &&
+      last_long_exit < popped_first;
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && out_ready && out_last && latency_clean |->
+      cycle - order_last[order_head] <= longint'(LLL_LAT_MAX))
+  else
+    $error(
+        "context left %0d cycles after its last beat came in",
+        $sampled(
+            cycle
+        ) - $sampled(
+            order_last[order_head]
+        )
+    );
+
+  // COVERAGE
+  cover property (@(posedge clk) out_valid && !out_ready);
+  cover property (@(posedge clk) in_valid && !in_ready);
+  cover property (@(posedge clk) out_valid && out_last && out_status.cap_reached);
+  cover property (@(posedge clk) out_valid && out_last && out_status.overflow);
+  cover property (@(posedge clk) out_valid && out_last && out_status.degenerate);
+  cover property (@(posedge clk) out_valid && out_ready && out_last && latency_clean);
+  cover property (@(posedge clk) out_valid && out_last && out_status.cap_reached && out_status.degenerate);
+
+endmodule
+
+bind tgl_lll tgl_lll_check u_lll_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dp_reset     (ctl.dp_reset),
+    .in_valid     (prep_in.valid),
+    .in_ready     (prep_in.ready),
+    .in_last      (prep_in.last),
+    .in_kind      (prep_in.kind),
+    .in_index     (prep_in.index),
+    .in_hdr       (prep_in.hdr),
+    .in_data      (prep_in.data),
+    .out_valid    (prep_out.valid),
+    .out_ready    (prep_out.ready),
+    .out_last     (prep_out.last),
+    .out_kind     (prep_out.kind),
+    .out_index    (prep_out.index),
+    .out_hdr      (prep_out.hdr),
+    .out_status   (prep_out.status),
+    .out_data     (prep_out.data),
+    .log_valid    ({g_engine[1].u_engine.log_valid, g_engine[0].u_engine.log_valid}),
+    .log_ready    ({g_engine[1].u_engine.log_ready, g_engine[0].u_engine.log_ready}),
+    .log_count    ({g_engine[1].u_engine.u_qrot.count, g_engine[0].u_engine.u_qrot.count}),
+    .reduce_we    ({g_engine[1].u_engine.reduce_we, g_engine[0].u_engine.reduce_we}),
+    .swap_we      ({g_engine[1].u_engine.swap_we, g_engine[0].u_engine.swap_we}),
+    .group_we     ({g_engine[1].u_engine.group_we, g_engine[0].u_engine.group_we}),
+    .final_start  ({g_engine[1].u_engine.final_start, g_engine[0].u_engine.final_start}),
+    .final_resolve({u_final.g_control[1].resolve, u_final.g_control[0].resolve}),
+    .final_done   ({g_engine[1].u_engine.final_done, g_engine[0].u_engine.final_done}),
+    .engine_n     ({g_engine[1].u_engine.n, g_engine[0].u_engine.n})
+);

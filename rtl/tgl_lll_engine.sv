@@ -1,0 +1,351 @@
+// One lattice reduction engine with its context state, loop, Q rotation and unload.
+module tgl_lll_engine
+  import tgl_pkg::*;
+  import tgl_lll_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      reset,
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  prep_kind_e                in_kind,
+    input  logic        [        3:0] in_index,
+    input  logic                      in_last,
+    input  mat_hdr_t                  in_hdr,
+    input  logic        [ PREP_W-1:0] in_data,
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output prep_kind_e                out_kind,
+    output logic        [        3:0] out_index,
+    output logic                      out_last,
+    output mat_hdr_t                  out_hdr,
+    output lll_status_t               out_status,
+    output logic        [ PREP_W-1:0] out_data,
+    output logic                      final_start,
+    input  logic                      final_done,
+    input  logic                      final_overflow,
+    input  logic                      final_degenerate,
+    input  logic                      group_we,
+    input  logic        [  DIM_W-1:0] group_j,
+    input  rmat_t                     group_r,
+    input  tmat_t                     group_t,
+    input  tvec_t                     group_tinv_row,
+    output logic        [COUNT_W-1:0] n,
+    output logic        [ ZSUM_W-1:0] zsum,
+    output rmat_t                     r_mat,
+    output tmat_t                     t_mat,
+    output tmat_t                     tinv_mat,
+    output recip_vec_t                recip
+);
+
+  localparam int BEAT_W = $clog2(PREP_BEATS_LLL);
+  localparam int T_BEAT_ROWS = PREP_W / (DIM * T_W);
+  localparam int T_BEATS = DIM / T_BEAT_ROWS;
+  localparam int BEAT_T = T_BEATS;
+  localparam int BEAT_DIAG = 2 * T_BEATS;
+  localparam int BEAT_RCOL = BEAT_DIAG + 2;
+  localparam int BEAT_QROW = BEAT_RCOL + DIM;
+  localparam int T_ROW_W = DIM * T_W;
+
+  typedef enum logic [2:0] {
+    ENGINE_IDLE   = 3'd0,
+    ENGINE_LOAD   = 3'd1,
+    ENGINE_LOOP   = 3'd2,
+    ENGINE_FINAL  = 3'd3,
+    ENGINE_DRAIN  = 3'd4,
+    ENGINE_UNLOAD = 3'd5
+  } engine_state_e;
+
+  engine_state_e state;
+  logic load_open;
+  logic take;
+  logic first_beat;
+  logic [BEAT_W-1:0] beat;
+  mat_hdr_t hdr;
+  logic loop_start;
+  logic loop_done;
+  logic qrot_busy;
+  lll_status_t loop_status;
+
+  qrow_t q[DIM];
+  rvec_t d;
+
+  // LOAD
+  assign in_ready = load_open;
+  assign take = in_valid && load_open;
+  assign first_beat = take && state == ENGINE_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (first_beat) hdr <= in_hdr;
+  end
+
+  always_comb begin
+    n = (hdr.layers > LAYER_W'(MAX_LAYERS)) ? COUNT_W'(DIM) : COUNT_W'({hdr.layers, 1'b0});
+    zsum = ZSUM_W'(zsum_max(hdr.modulation));
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      state       <= ENGINE_IDLE;
+      load_open   <= 1'b1;
+      beat        <= '0;
+      loop_start  <= 1'b0;
+      final_start <= 1'b0;
+    end else begin
+      loop_start  <= take && in_kind == PREP_RCOL && in_index == 4'(DIM - 1);
+      final_start <= 1'b0;
+      if (take && in_last) load_open <= 1'b0;
+      case (state)
+        ENGINE_IDLE:  if (take) state <= ENGINE_LOAD;
+        ENGINE_LOAD:  if (loop_start) state <= ENGINE_LOOP;
+        ENGINE_LOOP: begin
+          if (loop_done) begin
+            state <= ENGINE_FINAL;
+            final_start <= 1'b1;
+          end
+        end
+        ENGINE_FINAL: if (final_done && !final_start) state <= ENGINE_DRAIN;
+        ENGINE_DRAIN: if (!load_open && !qrot_busy) state <= ENGINE_UNLOAD;
+        ENGINE_UNLOAD: begin
+          if (out_ready) begin
+            if (beat == BEAT_W'(PREP_BEATS_LLL - 1)) begin
+              beat      <= '0;
+              state     <= ENGINE_IDLE;
+              load_open <= 1'b1;
+            end else begin
+              beat <= beat + 1'b1;
+            end
+          end
+        end
+        default:      state <= ENGINE_IDLE;
+      endcase
+    end
+  end
+
+  // LOOP
+  logic reduce_we;
+  logic [DIM_W-1:0] reduce_k;
+  rvec_t reduce_r_col;
+  tvec_t reduce_t_col;
+  tvec_t reduce_tinv_row;
+  logic swap_we;
+  logic [DIM_W-1:0] swap_k;
+  rvec_t swap_r_left;
+  rvec_t swap_r_right;
+  rvec_t swap_r_upper;
+  rvec_t swap_r_lower;
+  tvec_t swap_t_left;
+  tvec_t swap_t_right;
+  tvec_t swap_tinv_upper;
+  tvec_t swap_tinv_lower;
+  word_t swap_d_upper;
+  word_t swap_d_lower;
+  logic recip_we;
+  logic [DIM_W-1:0] recip_k;
+  logic [RECIP_W-1:0] recip_upper;
+  logic [RECIP_W-1:0] recip_lower;
+  logic log_valid;
+  logic log_ready;
+  logic [DIM_W-1:0] log_k;
+  word_t log_cg;
+  word_t log_sg;
+
+  tgl_lll_loop u_loop (
+      .clk            (clk),
+      .reset          (reset),
+      .start          (loop_start),
+      .n              (n),
+      .cap            (hdr.swap_cap),
+      .zsum           (zsum),
+      .r              (r_mat),
+      .t              (t_mat),
+      .tinv           (tinv_mat),
+      .recip          (recip),
+      .d              (d),
+      .done           (loop_done),
+      .status         (loop_status),
+      .reduce_we      (reduce_we),
+      .reduce_k       (reduce_k),
+      .reduce_r_col   (reduce_r_col),
+      .reduce_t_col   (reduce_t_col),
+      .reduce_tinv_row(reduce_tinv_row),
+      .swap_we        (swap_we),
+      .swap_k         (swap_k),
+      .swap_r_left    (swap_r_left),
+      .swap_r_right   (swap_r_right),
+      .swap_r_upper   (swap_r_upper),
+      .swap_r_lower   (swap_r_lower),
+      .swap_t_left    (swap_t_left),
+      .swap_t_right   (swap_t_right),
+      .swap_tinv_upper(swap_tinv_upper),
+      .swap_tinv_lower(swap_tinv_lower),
+      .swap_d_upper   (swap_d_upper),
+      .swap_d_lower   (swap_d_lower),
+      .recip_we       (recip_we),
+      .recip_k        (recip_k),
+      .recip_upper    (recip_upper),
+      .recip_lower    (recip_lower),
+      .log_valid      (log_valid),
+      .log_ready      (log_ready),
+      .log_k          (log_k),
+      .log_cg         (log_cg),
+      .log_sg         (log_sg)
+  );
+
+  // Q ROWS
+  qrow_t q_in;
+
+  always_comb begin
+    for (int col = 0; col < Q_COLS; col++) q_in[col] = in_data[DATA_W*col+:DATA_W];
+  end
+
+  tgl_lll_qrot u_qrot (
+      .clk      (clk),
+      .reset    (reset),
+      .clear    (first_beat),
+      .q_we     (take && in_kind == PREP_QROW),
+      .q_row    (in_index),
+      .q_data   (q_in),
+      .loaded   (!load_open),
+      .log_valid(log_valid),
+      .log_ready(log_ready),
+      .log_k    (log_k),
+      .log_cg   (log_cg),
+      .log_sg   (log_sg),
+      .busy     (qrot_busy),
+      .q        (q)
+  );
+
+  // STATE ARRAYS
+  for (genvar row = 0; row < DIM; row++) begin : g_row
+    for (genvar col = 0; col < DIM; col++) begin : g_col
+      word_t r_word;
+      tint_t t_word;
+      tint_t tinv_word;
+
+      always_ff @(posedge clk) begin
+        if (take && in_kind == PREP_RCOL && in_index == 4'(col)) begin
+          r_word <= in_data[DATA_W*row+:DATA_W];
+        end else if (reduce_we && reduce_k == DIM_W'(col) && row < col) begin
+          r_word <= reduce_r_col[row];
+        end else if (swap_we && row < int'(swap_k) - 1) begin
+          if (swap_k - 1'b1 == DIM_W'(col)) r_word <= swap_r_left[row];
+          else if (swap_k == DIM_W'(col)) r_word <= swap_r_right[row];
+        end else if (swap_we && col >= int'(swap_k) - 1 && col < int'(n)) begin
+          if (swap_k - 1'b1 == DIM_W'(row)) r_word <= swap_r_upper[col];
+          else if (swap_k == DIM_W'(row)) r_word <= swap_r_lower[col];
+        end else if (group_we && row <= int'(group_j) && col > int'(group_j) && col < int'(n)) begin
+          r_word <= group_r[row][col];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (first_beat) begin
+          t_word <= tint_t'(row == col);
+        end else if (reduce_we && reduce_k == DIM_W'(col)) begin
+          t_word <= reduce_t_col[row];
+        end else if (swap_we && swap_k - 1'b1 == DIM_W'(col)) begin
+          t_word <= swap_t_left[row];
+        end else if (swap_we && swap_k == DIM_W'(col)) begin
+          t_word <= swap_t_right[row];
+        end else if (group_we && col > int'(group_j) && col < int'(n)) begin
+          t_word <= group_t[row][col];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (first_beat) begin
+          tinv_word <= tint_t'(row == col);
+        end else if (reduce_we && reduce_k - 1'b1 == DIM_W'(row)) begin
+          tinv_word <= reduce_tinv_row[col];
+        end else if (swap_we && swap_k - 1'b1 == DIM_W'(row)) begin
+          tinv_word <= swap_tinv_upper[col];
+        end else if (swap_we && swap_k == DIM_W'(row)) begin
+          tinv_word <= swap_tinv_lower[col];
+        end else if (group_we && group_j == DIM_W'(row)) begin
+          tinv_word <= group_tinv_row[col];
+        end
+      end
+
+      assign r_mat[row][col] = r_word;
+      assign t_mat[row][col] = t_word;
+      assign tinv_mat[row][col] = tinv_word;
+    end
+
+    logic [RECIP_W-1:0] recip_word;
+
+    always_ff @(posedge clk) begin
+      if (take && in_kind == PREP_DIAG && in_index == 4'd0) begin
+        recip_word <= in_data[RECIP_W*row+:RECIP_W];
+      end else if (recip_we && recip_k - 1'b1 == DIM_W'(row)) begin
+        recip_word <= recip_upper;
+      end else if (recip_we && recip_k == DIM_W'(row)) begin
+        recip_word <= recip_lower;
+      end
+    end
+
+    assign recip[row] = recip_word;
+
+    word_t d_word;
+
+    always_ff @(posedge clk) begin
+      if (take && in_kind == PREP_DIAG && in_index == 4'd1) begin
+        d_word <= in_data[DATA_W*row+:DATA_W];
+      end else if (swap_we && swap_k - 1'b1 == DIM_W'(row)) begin
+        d_word <= swap_d_upper;
+      end else if (swap_we && swap_k == DIM_W'(row)) begin
+        d_word <= swap_d_lower;
+      end
+    end
+
+    assign d[row] = d_word;
+  end
+
+  // UNLOAD
+  logic [DIM_W-1:0] part;
+
+  always_comb begin
+    out_data = '0;
+    part = '0;
+    if (beat < BEAT_W'(BEAT_T)) begin
+      out_kind = PREP_TINV;
+      part = DIM_W'(beat);
+      for (int row = 0; row < T_BEAT_ROWS; row++) begin
+        out_data[T_ROW_W*row+:T_ROW_W] = tinv_mat[DIM_W'(T_BEAT_ROWS*part+row)];
+      end
+    end else if (beat < BEAT_W'(BEAT_DIAG)) begin
+      out_kind = PREP_T;
+      part = DIM_W'(beat - BEAT_W'(BEAT_T));
+      for (int row = 0; row < T_BEAT_ROWS; row++) begin
+        out_data[T_ROW_W*row+:T_ROW_W] = t_mat[DIM_W'(T_BEAT_ROWS*part+row)];
+      end
+    end else if (beat == BEAT_W'(BEAT_DIAG)) begin
+      out_kind = PREP_DIAG;
+      out_data[DIM*RECIP_W-1:0] = recip;
+    end else if (beat == BEAT_W'(BEAT_DIAG + 1)) begin
+      out_kind = PREP_DIAG;
+      part = DIM_W'(1);
+      out_data[DIM*DATA_W-1:0] = d;
+    end else if (beat < BEAT_W'(BEAT_QROW)) begin
+      out_kind = PREP_RCOL;
+      part = DIM_W'(beat - BEAT_W'(BEAT_RCOL));
+      for (int row = 0; row < DIM; row++) out_data[DATA_W*row+:DATA_W] = r_mat[row][part];
+    end else begin
+      out_kind = PREP_QROW;
+      part = DIM_W'(beat - BEAT_W'(BEAT_QROW));
+      out_data = q[part];
+    end
+  end
+
+  assign out_valid = state == ENGINE_UNLOAD;
+  assign out_index = 4'(part);
+  assign out_last  = beat == BEAT_W'(PREP_BEATS_LLL - 1);
+  assign out_hdr   = hdr;
+
+  always_comb begin
+    out_status = loop_status;
+    out_status.overflow = loop_status.overflow || final_overflow;
+    out_status.degenerate = loop_status.degenerate || final_degenerate;
+  end
+
+endmodule

@@ -1,0 +1,338 @@
+// Final size reduction shared by the engines, one column group of an engine every four cycles.
+module tgl_lll_final
+  import tgl_pkg::*;
+  import tgl_lll_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  reset,
+    input  logic       [ENGINES-1:0]              start,
+    input  logic       [ENGINES-1:0][COUNT_W-1:0] n,
+    input  logic       [ENGINES-1:0][ ZSUM_W-1:0] zsum,
+    input  rmat_t      [ENGINES-1:0]              r,
+    input  tmat_t      [ENGINES-1:0]              t,
+    input  tmat_t      [ENGINES-1:0]              tinv,
+    input  recip_vec_t [ENGINES-1:0]              recip,
+    output logic       [ENGINES-1:0]              done,
+    output logic       [ENGINES-1:0]              overflow,
+    output logic       [ENGINES-1:0]              degenerate,
+    output logic       [ENGINES-1:0]              group_we,
+    output logic       [  DIM_W-1:0]              group_j,
+    output rmat_t                                 group_r,        // rows up to j, columns above j
+    output tmat_t                                 group_t,        // columns above j
+    output tvec_t                                 group_tinv_row  // row j
+);
+
+  localparam int GROUP_CYCLES = 4;
+  localparam int GAP_W = $clog2(GROUP_CYCLES);
+  localparam int PHASE_W = GAP_W - ENGINE_W;  // cycles of a slot past its first
+  localparam int TPROD_W = 2 * T_W;
+  localparam int TACC_W = TPROD_W + DIM_W + 1;
+  localparam int ABS_GROUPS = 4;
+  localparam int ABS_GROUP_SIZE = DIM / ABS_GROUPS;
+  localparam int ABS_PART_W = T_W + 1;
+
+  // Groups of two engines issue at least two cycles apart, because the commit stage still reads the
+  // update stage of its own group.
+  localparam bit SLOTS_FIT = GROUP_CYCLES == 1 << GAP_W && ENGINES == 1 << ENGINE_W &&
+      2 * ENGINES <= GROUP_CYCLES;
+
+  if (!SLOTS_FIT) begin : g_slot_error
+    $error("tgl_lll_final: %0d engines do not share %0d group cycles", ENGINES, GROUP_CYCLES);
+  end
+
+  typedef enum logic [1:0] {
+    FINAL_IDLE = 2'd0,
+    FINAL_RUN  = 2'd1,
+    FINAL_DONE = 2'd2
+  } final_state_e;
+
+  typedef logic signed [TPROD_W-1:0] tprod_t;
+  typedef logic signed [TACC_W-1:0] tacc_t;
+
+  final_state_e state[ENGINES];
+  logic [DIM_W-1:0] next_j[ENGINES];
+  logic [ENGINES-1:0] all_issued;
+  logic [GAP_W-1:0] gap[ENGINES];
+  logic [GAP_W-1:0] slot;
+  logic [ENGINE_W-1:0] issue_engine;
+  logic slot_start;
+  logic [ENGINES-1:0] issue;
+  logic issue_any;
+  logic group_over;
+  logic skip;
+
+  // GROUP ISSUE
+  // Each engine owns every fourth cycle at its own offset, so two groups never issue together and
+  // every stage holds one group.
+  logic f4_valid;
+  logic [ENGINE_W-1:0] f4_engine;
+  logic [DIM_W-1:0] f4_j;
+
+  always_ff @(posedge clk) begin
+    if (reset) slot <= '0;
+    else slot <= slot + 1'b1;
+  end
+
+  assign issue_engine = slot[GAP_W-1-:ENGINE_W];
+  assign slot_start   = slot[PHASE_W-1:0] == '0;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      issue[engine] = state[engine] == FINAL_RUN && !all_issued[engine] && gap[engine] == '0 &&
+          slot_start && issue_engine == ENGINE_W'(engine) && !(skip && f4_engine == ENGINE_W'(engine));
+    end
+    issue_any = |issue;
+  end
+
+  // The group ahead commits a cycle late, so row j is taken from its new values when it is in flight.
+  // When that group overflows instead, the group behind it is dropped from the first stage and
+  // issued again, and the other engine's groups go on.
+  rsum_t f4_r_new[DIM][DIM];
+  rvec_t row_j;
+  logic [DIM_W-1:0] issue_j;
+
+  always_comb begin
+    issue_j = next_j[issue_engine];
+    for (int col = 0; col < DIM; col++) begin
+      if (f4_valid && f4_engine == issue_engine && col > int'(issue_j)) begin
+        row_j[col] = f4_r_new[issue_j][col][DATA_W-1:0];
+      end else begin
+        row_j[col] = r[issue_engine][issue_j][col];
+      end
+    end
+  end
+
+  logic f1_valid;
+  logic [ENGINE_W-1:0] f1_engine;
+  logic [DIM_W-1:0] f1_j;
+  rvec_t f1_row;
+  logic [RECIP_W-1:0] f1_recip;
+  logic f1_b_zero;
+
+  always_ff @(posedge clk) begin
+    if (reset) f1_valid <= 1'b0;
+    else f1_valid <= issue_any;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_any) begin
+      f1_engine <= issue_engine;
+      f1_j      <= issue_j;
+      f1_row    <= row_j;
+      f1_recip  <= recip[issue_engine][issue_j];
+      f1_b_zero <= row_j[issue_j] == '0;
+    end
+  end
+
+  // MU PRODUCTS
+  logic f2_valid;
+  logic [ENGINE_W-1:0] f2_engine;
+  logic [DIM_W-1:0] f2_j;
+  mu_product_t f2_product[DIM];
+  logic f2_b_zero;
+  logic f2_singular;
+
+  always_ff @(posedge clk) begin
+    if (reset) f2_valid <= 1'b0;
+    else f2_valid <= f1_valid && !(skip && f1_engine == f4_engine);
+  end
+
+  always_ff @(posedge clk) begin
+    f2_engine   <= f1_engine;
+    f2_j        <= f1_j;
+    f2_b_zero   <= f1_b_zero;
+    f2_singular <= 1'b0;
+    for (int col = 0; col < DIM; col++) begin
+      if (col > int'(f1_j) && col < int'(n[f1_engine]) && f1_row[col] != '0) begin
+        f2_singular <= f1_b_zero;
+      end
+    end
+    for (int col = 0; col < DIM; col++) f2_product[col] <= mu_product(f1_row[col], f1_recip);
+  end
+
+  // MU AND OPERAND READ
+  logic signed [WIDE_W-1:0] mu_wide[DIM];
+  logic [DIM-1:0] active;
+
+  always_comb begin
+    for (int col = 0; col < DIM; col++) begin
+      mu_wide[col] = mu_round(f2_product[col]);
+      active[col]  = col > int'(f2_j) && col < int'(n[f2_engine]) && !f2_b_zero;
+    end
+  end
+
+  logic f3_valid;
+  logic [ENGINE_W-1:0] f3_engine;
+  logic [DIM_W-1:0] f3_j;
+  mu_t f3_mu[DIM];
+  logic f3_mu_over;
+  logic f3_singular;
+  rvec_t f3_col_r;
+  tvec_t f3_col_t;
+  tvec_t f3_tinv_j;
+
+  always_ff @(posedge clk) begin
+    if (reset) f3_valid <= 1'b0;
+    else f3_valid <= f2_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    f3_engine <= f2_engine;
+    f3_j <= f2_j;
+    f3_singular <= f2_singular;
+    f3_mu_over <= 1'b0;
+    for (int col = 0; col < DIM; col++) begin
+      f3_mu[col] <= active[col] ? mu_wide[col][MU_W-1:0] : '0;
+      if (active[col] && mu_overflows(mu_wide[col])) f3_mu_over <= 1'b1;
+    end
+    for (int row = 0; row < DIM; row++) begin
+      f3_col_r[row] <= r[f2_engine][row][f2_j];
+      f3_col_t[row] <= t[f2_engine][row][f2_j];
+    end
+    f3_tinv_j <= tinv[f2_engine][f2_j];
+  end
+
+  // GROUP UPDATE
+  logic f4_mu_over;
+  logic f4_singular;
+  tsum_t f4_t_new[DIM][DIM];
+  tprod_t f4_tinv_prod[DIM][DIM];
+  tvec_t f4_tinv_j;
+  rmat_t r_now;
+  tmat_t t_now;
+  tmat_t tinv_now;
+
+  always_ff @(posedge clk) begin
+    if (reset) f4_valid <= 1'b0;
+    else f4_valid <= f3_valid;
+  end
+
+  assign r_now = r[f3_engine];
+  assign t_now = t[f3_engine];
+  assign tinv_now = tinv[f3_engine];
+
+  // R is upper triangular, so only entries above the diagonal are updated and kept.
+  always_ff @(posedge clk) begin
+    if (f3_valid) begin
+      f4_engine <= f3_engine;
+      f4_j <= f3_j;
+      f4_mu_over <= f3_mu_over;
+      f4_singular <= f3_singular;
+      f4_tinv_j <= f3_tinv_j;
+      for (int row = 0; row < DIM; row++) begin
+        for (int col = 0; col < DIM; col++) begin
+          if (row < col)
+            f4_r_new[row][col] <= rsum_t'(r_now[row][col]) - f3_mu[col] * f3_col_r[row];
+          f4_t_new[row][col] <= tsum_t'(t_now[row][col]) - f3_mu[col] * f3_col_t[row];
+          f4_tinv_prod[row][col] <= f3_mu[row] * tinv_now[row][col];
+        end
+      end
+    end
+  end
+
+  // RANGE CHECKS AND TINV ROW
+  logic range_over;
+  tacc_t tinv_sum[DIM];
+
+  always_comb begin
+    range_over = f4_mu_over;
+    for (int row = 0; row < DIM; row++) begin
+      for (int col = 0; col < DIM; col++) begin
+        if (row < col && !fits_word(WIDE_W'(f4_r_new[row][col]))) range_over = 1'b1;
+        if (!fits_tint(WIDE_W'(f4_t_new[row][col]))) range_over = 1'b1;
+      end
+    end
+    for (int col = 0; col < DIM; col++) begin
+      tinv_sum[col] = tacc_t'(f4_tinv_j[col]);
+      for (int row = 0; row < DIM; row++) tinv_sum[col] += tacc_t'(f4_tinv_prod[row][col]);
+    end
+  end
+
+  logic f5_valid;
+  logic f5_range_over;
+  tacc_t f5_tinv_sum[DIM];
+
+  always_ff @(posedge clk) begin
+    if (reset) f5_valid <= 1'b0;
+    else f5_valid <= f4_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    f5_range_over <= range_over;
+    f5_tinv_sum   <= tinv_sum;
+  end
+
+  // COMMIT
+  logic [ABS_PART_W-1:0] abs_part[ABS_GROUPS];
+  logic [ ABS_SUM_W-1:0] abs_sum;
+
+  always_comb begin
+    group_over = f5_range_over;
+    abs_sum = '0;
+    for (int col = 0; col < DIM; col++) begin
+      if (!fits_tint(WIDE_W'(f5_tinv_sum[col]))) group_over = 1'b1;
+      group_tinv_row[col] = f5_tinv_sum[col][T_W-1:0];
+    end
+    for (int group = 0; group < ABS_GROUPS; group++) begin
+      abs_part[group] = '0;
+      for (int member = 0; member < ABS_GROUP_SIZE; member++) begin
+        abs_part[group] += ABS_PART_W'(tint_abs(group_tinv_row[ABS_GROUP_SIZE*group+member]));
+      end
+      abs_sum += ABS_SUM_W'(abs_part[group]);
+    end
+    if (abs_sum > ABS_SUM_W'(zsum[f4_engine])) group_over = 1'b1;
+    for (int row = 0; row < DIM; row++) begin
+      for (int col = 0; col < DIM; col++) begin
+        group_r[row][col] = row < col ? f4_r_new[row][col][DATA_W-1:0] : '0;
+        group_t[row][col] = f4_t_new[row][col][T_W-1:0];
+      end
+    end
+  end
+
+  assign skip = f5_valid && group_over;
+  assign group_j = f4_j;
+
+  // CONTROL
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_control
+    logic resolve;
+
+    assign resolve = f5_valid && f4_engine == ENGINE_W'(engine);
+    assign group_we[engine] = resolve && !group_over;
+    assign done[engine] = state[engine] == FINAL_DONE;
+
+    always_ff @(posedge clk) begin
+      if (reset) begin
+        state[engine]      <= FINAL_IDLE;
+        next_j[engine]     <= '0;
+        all_issued[engine] <= 1'b0;
+        gap[engine]        <= '0;
+        overflow[engine]   <= 1'b0;
+        degenerate[engine] <= 1'b0;
+      end else if (start[engine]) begin
+        state[engine]      <= n[engine] >= COUNT_W'(2) ? FINAL_RUN : FINAL_DONE;
+        next_j[engine]     <= DIM_W'(n[engine] - COUNT_W'(2));
+        all_issued[engine] <= 1'b0;
+        gap[engine]        <= '0;
+        overflow[engine]   <= 1'b0;
+        degenerate[engine] <= 1'b0;
+      end else begin
+        if (issue[engine]) begin
+          next_j[engine] <= next_j[engine] - 1'b1;
+          all_issued[engine] <= next_j[engine] == '0;
+          gap[engine] <= GAP_W'(GROUP_CYCLES - 1);
+        end else if (gap[engine] != '0) begin
+          gap[engine] <= gap[engine] - 1'b1;
+        end
+        if (resolve && f4_singular) degenerate[engine] <= 1'b1;
+        if (resolve && group_over) begin
+          overflow[engine]   <= 1'b1;
+          next_j[engine]     <= f4_j - 1'b1;
+          all_issued[engine] <= f4_j == '0;
+          gap[engine]        <= '0;
+        end
+        if (resolve && f4_j == '0) state[engine] <= FINAL_DONE;
+      end
+    end
+  end
+
+endmodule

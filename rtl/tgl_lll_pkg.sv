@@ -1,0 +1,89 @@
+// Private types and arithmetic helpers of the lattice reduction unit.
+package tgl_lll_pkg;
+  import tgl_pkg::*;
+
+  // SIZES
+  localparam int ENGINES = 2;
+  localparam int ENGINE_W = $clog2(ENGINES);
+  localparam int DIM = MAX_LEVELS;
+  localparam int DIM_W = $clog2(DIM);
+  localparam int COUNT_W = DIM_W + 1;  // holds n = DIM
+  localparam int Q_COLS = 2 * MAX_PORTS;
+  localparam int ZSUM_W = 7;
+  localparam int WIDE_W = 48;  // carrier for range checks and saturation
+
+  // FORMATS
+  localparam int MU_W = 8;
+  localparam int RECIP_HALF_W = RECIP_W / 2;  // reciprocal split for two narrow products
+  localparam int MU_SHIFT = R_FRAC + RECIP_FRAC;  // mu = rnd(R x recip, 24)
+  localparam int SQUARE_W = 2 * DATA_W;
+  localparam int RSUM_W = DATA_W + MU_W + 1;  // R - mu R
+  localparam int TSUM_W = 2 * T_W + 1;  // T - mu T
+  localparam int ABS_SUM_W = T_W + DIM_W;
+
+  typedef logic signed [DATA_W-1:0] word_t;
+  typedef logic signed [T_W-1:0] tint_t;
+  typedef logic signed [MU_W-1:0] mu_t;
+  typedef word_t [DIM-1:0] rvec_t;
+  typedef rvec_t [DIM-1:0] rmat_t;  // [row][column]
+  typedef tint_t [DIM-1:0] tvec_t;
+  typedef tvec_t [DIM-1:0] tmat_t;  // [row][column]
+  typedef logic [DIM-1:0][RECIP_W-1:0] recip_vec_t;
+  typedef word_t [Q_COLS-1:0] qrow_t;
+  typedef logic signed [RSUM_W-1:0] rsum_t;
+  typedef logic signed [TSUM_W-1:0] tsum_t;
+
+  // R x recip in two halves, which are summed with the rounding constant a stage later.
+  typedef struct packed {
+    logic signed [DATA_W+RECIP_HALF_W:0] low;
+    logic signed [DATA_W+RECIP_HALF_W:0] high;
+  } mu_product_t;
+
+  function automatic mu_product_t mu_product(input word_t value, input logic [RECIP_W-1:0] recip);
+    mu_product_t product;
+    product.low  = value * $signed({1'b0, recip[RECIP_HALF_W-1:0]});
+    product.high = value * $signed({1'b0, recip[RECIP_W-1:RECIP_HALF_W]});
+    return product;
+  endfunction
+
+  // rnd(R x recip, 24) as a wide signed value
+  function automatic logic signed [WIDE_W-1:0] mu_round(input mu_product_t product);
+    logic signed [WIDE_W-1:0] sum;
+    sum = (WIDE_W'(product.high) <<< RECIP_HALF_W) + WIDE_W'(product.low) +
+        (WIDE_W'(1) <<< (MU_SHIFT - 1));
+    return sum >>> MU_SHIFT;
+  endfunction
+
+  function automatic logic mu_overflows(input logic signed [WIDE_W-1:0] mu);
+    return mu > WIDE_W'(MU_MAX) || mu < -WIDE_W'(MU_MAX);
+  endfunction
+
+  // RANGES
+  function automatic logic fits_word(input logic signed [WIDE_W-1:0] value);
+    return value <= WIDE_W'(32767) && value >= -WIDE_W'(32768);
+  endfunction
+
+  function automatic logic fits_tint(input logic signed [WIDE_W-1:0] value);
+    return value <= WIDE_W'(T_MAX) && value >= -WIDE_W'(T_MAX);
+  endfunction
+
+  function automatic word_t sat_word(input logic signed [WIDE_W-1:0] value);
+    if (value > WIDE_W'(32767)) return word_t'(16'sh7fff);
+    if (value < -WIDE_W'(32768)) return word_t'(16'sh8000);
+    return value[DATA_W-1:0];
+  endfunction
+
+  // rnd(value, 14) of a Givens product sum, before saturation
+  function automatic logic signed [WIDE_W-1:0] givens_scale(input logic signed [WIDE_W-1:0] value);
+    return (value + (WIDE_W'(1) <<< (GIVENS_FRAC - 1))) >>> GIVENS_FRAC;
+  endfunction
+
+  function automatic word_t givens_round(input logic signed [WIDE_W-1:0] value);
+    return sat_word(givens_scale(value));
+  endfunction
+
+  function automatic logic [T_W-2:0] tint_abs(input tint_t value);
+    return value[T_W-1] ? (T_W - 1)'(-value) : value[T_W-2:0];
+  endfunction
+
+endpackage
