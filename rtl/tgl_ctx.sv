@@ -30,7 +30,13 @@ module tgl_ctx
   localparam int NUM_CTX = NUM_BANKS * NUM_PRB;
   localparam int CTX_W = $clog2(NUM_CTX);
   localparam int GROUPS = MAX_LEVELS / 4;
-  localparam int LLR_REC_W = PERM_W + DATA_W + INV_S2_W + 1;
+  localparam int BASE_W = $bits(llr_base_t);
+  localparam int STATUS_W = $bits(lll_status_t);
+  localparam int LLR_REC_W = BASE_W + (LR_EN != 0 ? STATUS_W : 0);
+  localparam int XFORM_WORDS = 8;  // four row blocks of T, then four of Tinv
+  localparam int XFORM_AW = CTX_W + $clog2(XFORM_WORDS);
+  localparam int BANKS = 2;  // even and odd words of the rotation and transform memories
+  localparam int TREE_AHEAD = 3;  // write stages from the prep input to a tree row write
 
   function automatic int mem_depth(input int depth, input int width);
     return depth * width > FLOP_BITS ? (depth + 255) / 256 * 256 : depth;
@@ -54,26 +60,30 @@ module tgl_ctx
     return level_base(group, 4);
   endfunction
 
-  localparam int ROT_DEPTH = mem_depth(NUM_CTX * ROT_BEATS, PREP_W);
-  localparam int ROT_AW = $clog2(ROT_DEPTH);
+  localparam int ROT_AW = $clog2(NUM_CTX * ROT_BEATS);
+  localparam int ROT_BANK_DEPTH = mem_depth(NUM_CTX * ROT_BEATS / BANKS, PREP_W);
+  localparam int ROT_BANK_AW = $clog2(ROT_BANK_DEPTH);
   localparam int LLR_DEPTH = mem_depth(NUM_CTX, LLR_REC_W);
   localparam int LLR_WIDTH = mem_width(NUM_CTX, LLR_REC_W, 128);
-
-  if (LR_EN != 0) begin : g_lr_unsupported
-    $error("tgl_ctx has no reduction memories yet, build it with LR_EN = 0");
-  end
+  localparam int XFORM_BANK_DEPTH = mem_depth(NUM_CTX * XFORM_WORDS / BANKS, PREP_W);
+  localparam int XFORM_BANK_AW = $clog2(XFORM_BANK_DEPTH);
 
   // READ SCHEDULE SIGNALS
-  logic                        rot_read;
+  logic        [    BANKS-1:0] rot_busy;  // bank read at the port in the next cycle
+  logic        [    BANKS-1:0] xform_busy;
+  logic                        rot_read;  // request, at the port one cycle later
   logic        [   ROT_AW-1:0] rot_raddr;
-  logic        [          3:0] rot_rbeat;
+  logic        [          4:0] rot_rbeat;
   logic                        rot_rentry;
   logic        [          3:0] tree_read;
-  logic        [    CTX_W-1:0] tree_raddr      [4];
-  logic        [          1:0] tree_rlevel     [4];
+  logic        [    CTX_W-1:0] tree_raddr                                           [4];
+  logic        [          1:0] tree_rlevel                                          [4];
   logic        [          3:0] tree_rentry;
   logic                        llr_read;
   logic        [    CTX_W-1:0] llr_raddr;
+  logic                        xform_read;
+  logic        [ XFORM_AW-1:0] xform_raddr;
+  logic        [          2:0] llr_rbeat;
   logic                        llr_rentry;
 
   // READBACK QUERY SIGNALS
@@ -90,7 +100,10 @@ module tgl_ctx
   logic                        tree_we;
   logic        [          1:0] tree_wgroup;
   logic        [    CTX_W-1:0] tree_waddr;
-  kb_level_t                   tree_wlevel     [4];
+  kb_level_t                   tree_wlevel                                          [4];
+  logic                        xform_we;
+  logic        [ XFORM_AW-1:0] xform_waddr;
+  logic        [   PREP_W-1:0] xform_wdata;
   logic                        llr_we;
   logic        [    CTX_W-1:0] llr_waddr;
   logic        [LLR_REC_W-1:0] llr_wdata;
@@ -107,26 +120,26 @@ module tgl_ctx
       .NUM_BANKS(NUM_BANKS),
       .NUM_PRB  (NUM_PRB)
   ) u_state (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dp_reset     (ctl.dp_reset),
-      .claim        (ch.claim),
-      .claim_bank   (ch.bank),
-      .claim_prb    (ch.prb),
-      .claim_owner  (ch.owner),
-      .claim_free   (ch.is_free),
-      .ready_set    (ready_set),
-      .ready_bank   (ready_bank),
-      .ready_prb    (ready_prb),
-      .ready_owner  (ready_owner),
-      .ready_done   (ready_done),
-      .release_valid(rel.valid),
-      .release_bank (rel.bank),
-      .release_slot (rel.slot),
-      .query_bank   (re.bank),
-      .query_prb    (re.prb),
-      .query_state  (re.state),
-      .query_owner  (re.owner),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_reset      (ctl.dp_reset),
+      .claim         (ch.claim),
+      .claim_bank    (ch.bank),
+      .claim_prb     (ch.prb),
+      .claim_owner   (ch.owner),
+      .claim_free    (ch.is_free),
+      .ready_set     (ready_set),
+      .ready_bank    (ready_bank),
+      .ready_prb     (ready_prb),
+      .ready_owner   (ready_owner),
+      .ready_done    (ready_done),
+      .release_valid (rel.valid),
+      .release_bank  (rel.bank),
+      .release_slot  (rel.slot),
+      .query_bank    (re.bank),
+      .query_prb     (re.prb),
+      .query_state   (re.state),
+      .query_owner   (re.owner),
       .readback_bank (rb_req_bank),
       .readback_prb  (rb_req_prb),
       .readback_state(rb_ctx_state),
@@ -135,18 +148,21 @@ module tgl_ctx
 
   // WRITE SIDE
   tgl_ctx_write #(
-      .NUM_PRB  (NUM_PRB),
-      .CTX_W    (CTX_W),
-      .ROT_AW   (ROT_AW),
-      .LLR_REC_W(LLR_REC_W),
-      .LR_EN    (LR_EN)
+      .NUM_PRB   (NUM_PRB),
+      .CTX_W     (CTX_W),
+      .ROT_AW    (ROT_AW),
+      .XFORM_AW  (XFORM_AW),
+      .LLR_REC_W (LLR_REC_W),
+      .LR_EN     (LR_EN),
+      .TREE_AHEAD(TREE_AHEAD)
   ) u_write (
       .clk            (clk),
       .rst_n          (rst_n),
       .dp_reset       (ctl.dp_reset),
       .prep           (prep),
-      .rot_busy       (rot_read),
+      .rot_busy       (rot_busy),
       .llr_busy       (llr_read),
+      .xform_busy     (xform_busy),
       .tree_busy_ahead(tree_busy_ahead),
       .rot_we         (rot_we),
       .rot_addr       (rot_waddr),
@@ -155,6 +171,9 @@ module tgl_ctx
       .tree_group     (tree_wgroup),
       .tree_addr      (tree_waddr),
       .tree_level     (tree_wlevel),
+      .xform_we       (xform_we),
+      .xform_addr     (xform_waddr),
+      .xform_wdata    (xform_wdata),
       .llr_we         (llr_we),
       .llr_addr       (llr_waddr),
       .llr_wdata      (llr_wdata),
@@ -166,6 +185,7 @@ module tgl_ctx
   );
 
   // EVENTS
+  // The reduction flags are counted when the context is written, once per context.
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
       evt.ctx_ready <= 1'b0;
@@ -186,9 +206,12 @@ module tgl_ctx
 
   // READ SCHEDULE
   tgl_ctx_sched #(
-      .NUM_PRB(NUM_PRB),
-      .CTX_W  (CTX_W),
-      .ROT_AW (ROT_AW)
+      .NUM_PRB   (NUM_PRB),
+      .CTX_W     (CTX_W),
+      .ROT_AW    (ROT_AW),
+      .XFORM_AW  (XFORM_AW),
+      .LR_EN     (LR_EN),
+      .TREE_AHEAD(TREE_AHEAD)
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -208,42 +231,58 @@ module tgl_ctx
       .tree_busy_ahead(tree_busy_ahead),
       .llr_read       (llr_read),
       .llr_addr       (llr_raddr),
+      .xform_read     (xform_read),
+      .xform_addr     (xform_raddr),
+      .llr_beat       (llr_rbeat),
       .llr_entry      (llr_rentry)
   );
 
   // READBACK REQUEST
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RB_IDLE,
     RB_WAIT,
+    RB_PORT,
     RB_READ,
     RB_ACK
   } rb_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RB_NONE,
     RB_ROT,
     RB_TREE,
-    RB_LLR
+    RB_LLR,
+    RB_XFORM
   } rb_target_e;
 
+  localparam logic [3:0] RB_FIELD_ROWS = 4'd0;
+  localparam logic [3:0] RB_FIELD_TREE = 4'd1;
+  localparam logic [3:0] RB_FIELD_LLR = 4'd2;
+  localparam logic [3:0] RB_FIELD_ROT = 4'd3;
+  localparam logic [3:0] RB_FIELD_TINV = 4'd4;
+  localparam logic [3:0] RB_FIELD_STATUS = 4'd5;
   localparam logic [3:0] RB_FIELD_STATE = 4'hF;
+  localparam int RB_T_FIRST = 16;  // field 2 word of T[0][0..3]
 
-  rb_state_e               rb_state;
-  rb_target_e              rb_target;
-  logic       [ROT_AW-1:0] rb_rot_addr;
-  logic       [ CTX_W-1:0] rb_ctx;
-  logic       [       3:0] rb_field;
-  logic       [      11:0] rb_word;
-  logic       [      31:0] rb_data_q;
-  logic                    rb_free;
-  logic                    rb_issue;
+  rb_state_e                 rb_state;
+  rb_target_e                rb_target;
+  logic       [  ROT_AW-1:0] rb_rot_addr;
+  logic       [   CTX_W-1:0] rb_ctx;
+  logic       [XFORM_AW-1:0] rb_xform_addr;
+  logic       [         3:0] rb_field;
+  logic       [        11:0] rb_word;
+  logic       [        31:0] rb_data_q;
+  logic                      rb_free;
+  logic                      rb_issue;
 
-  logic       [       3:0] rb_req_field;
-  logic       [      11:0] rb_req_word;
-  logic                    rb_req_in_range;
-  logic       [ CTX_W-1:0] rb_req_ctx;
-  rb_target_e              rb_req_target;
-  logic       [       3:0] rb_req_beat;
+  logic       [         3:0] rb_req_field;
+  logic       [        11:0] rb_req_word;
+  logic       [        11:0] rb_req_t_word;  // word within the T or Tinv block
+  logic                      rb_req_in_range;
+  logic       [   CTX_W-1:0] rb_req_ctx;
+  rb_target_e                rb_req_target;
+  logic       [         4:0] rb_req_beat;
+  logic       [         2:0] rb_req_xform_word;
+  logic       [        31:0] rb_req_word_now;  // answer that needs no memory
 
   assign rb_req_prb = rb.addr[PRB_W-1:0];
   assign rb_req_bank = rb.addr[9];
@@ -251,26 +290,50 @@ module tgl_ctx
   assign rb_req_word = rb.addr[27:16];
   assign rb_req_in_range = int'(rb_req_bank) < NUM_BANKS && int'(rb_req_prb) < NUM_PRB;
   assign rb_req_ctx = CTX_W'(int'(rb_req_prb) + (rb_req_bank ? NUM_PRB : 0));
+  assign rb_req_t_word = rb_req_field == RB_FIELD_LLR ? rb_req_word - 12'(RB_T_FIRST) : rb_req_word;
 
-  // Words that hold no stored bit read as zero without a memory access.
+  // Words that hold no stored bit, and T and Tinv of a build without the reduction, are answered
+  // without a memory access.
   always_comb begin
     rb_req_target = RB_NONE;
-    rb_req_beat   = 4'(ROT_BEATS - 1);
+    rb_req_beat = '0;
+    rb_req_xform_word = '0;
+    rb_req_word_now = '0;
     if (rb_req_in_range) begin
       case (rb_req_field)
-        4'd0: begin
-          if (rb_req_word < 12'd128) rb_req_target = RB_ROT;
-          rb_req_beat = {1'b0, rb_req_word[6:4]};
+        RB_FIELD_ROWS: begin
+          if (rb_req_word < 12'(MAX_LEVELS * MAX_LEVELS)) rb_req_target = RB_ROT;
+          rb_req_beat = {1'b0, rb_req_word[7:4]};
         end
-        4'd1: begin
-          if (rb_req_word < 12'd256 &&
+        RB_FIELD_TREE: begin
+          if (rb_req_word < 12'(MAX_LEVELS * MAX_LEVELS) &&
               (rb_req_word[3:0] < rb_req_word[7:4] || rb_req_word[3:0] == 4'd15)) begin
             rb_req_target = RB_TREE;
           end
         end
-        4'd2: if (rb_req_word < 12'd3) rb_req_target = RB_LLR;
-        4'd3: if (rb_req_word < 12'(MAX_LEVELS + MAX_LAYERS)) rb_req_target = RB_ROT;
-        RB_FIELD_STATE: rb_req_target = RB_NONE;
+        RB_FIELD_LLR, RB_FIELD_TINV: begin
+          if (rb_req_field == RB_FIELD_LLR && rb_req_word < 12'd3) begin
+            rb_req_target = RB_LLR;
+          end else if ((rb_req_field == RB_FIELD_TINV || rb_req_word >= 12'(RB_T_FIRST)) &&
+                       rb_req_t_word < 12'(MAX_LEVELS * 4)) begin
+            if (LR_EN != 0) begin
+              rb_req_target = RB_XFORM;
+              rb_req_xform_word = {rb_req_field == RB_FIELD_TINV, rb_req_t_word[5:4]};
+            end else if (rb_req_t_word[5:4] == rb_req_t_word[1:0]) begin
+              rb_req_word_now = 32'd1 << (8 * rb_req_t_word[3:2]);
+            end
+          end
+        end
+        RB_FIELD_ROT: begin
+          if (rb_req_word < 12'(2 * MAX_LEVELS)) rb_req_target = RB_ROT;
+          rb_req_beat = rb_req_word < 12'(MAX_LEVELS) ? 5'(ROT_BEAT_DISP) : 5'(ROT_BEAT_RECIP);
+        end
+        RB_FIELD_STATUS: begin
+          if (LR_EN != 0 && rb_req_word == '0) rb_req_target = RB_LLR;
+        end
+        RB_FIELD_STATE: begin
+          if (rb_req_word == '0) rb_req_word_now = rb_state_word;
+        end
         default: rb_req_target = RB_NONE;
       endcase
     end
@@ -278,15 +341,20 @@ module tgl_ctx
 
   always_comb begin
     case (rb_target)
-      RB_ROT:  rb_free = !rot_read && !rot_we;
+      RB_ROT:  rb_free = !rot_busy[rb_rot_addr[0]] && !(rot_we && rot_waddr[0] == rb_rot_addr[0]);
       RB_TREE: rb_free = !tree_read[rb_word[7:6]] && !(tree_we && tree_wgroup == rb_word[7:6]);
       RB_LLR:  rb_free = !llr_read && !llr_we;
+      RB_XFORM: begin
+        rb_free = !xform_busy[rb_xform_addr[0]] &&
+            !(xform_we && xform_waddr[0] == rb_xform_addr[0]);
+      end
       default: rb_free = 1'b1;
     endcase
   end
 
   assign rb_issue = rb_state == RB_WAIT && rb_target != RB_NONE && rb_free;
 
+  // The rotation memory answers one cycle later than the others, behind its port register.
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
       rb_state <= RB_IDLE;
@@ -295,8 +363,9 @@ module tgl_ctx
         RB_IDLE: if (rb.req) rb_state <= RB_WAIT;
         RB_WAIT: begin
           if (rb_target == RB_NONE) rb_state <= RB_ACK;
-          else if (rb_free) rb_state <= RB_READ;
+          else if (rb_free) rb_state <= rb_target == RB_ROT ? RB_PORT : RB_READ;
         end
+        RB_PORT: rb_state <= RB_READ;
         RB_READ: rb_state <= RB_ACK;
         default: rb_state <= RB_IDLE;
       endcase
@@ -308,8 +377,10 @@ module tgl_ctx
       rb_target <= rb_req_target;
       rb_ctx <= rb_req_ctx;
       rb_rot_addr <= ROT_AW'(rb_req_ctx) * ROT_AW'(ROT_BEATS) + ROT_AW'(rb_req_beat);
+      rb_xform_addr <= {rb_req_ctx, rb_req_xform_word};
       rb_field <= rb_req_field;
-      rb_word <= rb_req_word;
+      rb_word <= rb_req_field == RB_FIELD_LLR && rb_req_word >= 12'(RB_T_FIRST) ?
+          rb_req_t_word : rb_req_word;
     end
   end
 
@@ -317,45 +388,90 @@ module tgl_ctx
   assign rb.data = rb_data_q;
 
   // ROTATION MEMORY
-  logic              rot_en;
-  logic [ROT_AW-1:0] rot_addr;
-  logic [PREP_W-1:0] rot_rdata;
+  // Even and odd words sit in separate banks. A load reads them in turn, so a write waits at most
+  // one cycle for its bank instead of the whole load. Each bank has its own port register, so no
+  // select sits between a register and the macro pins and the address fanout is split.
+  logic              rot_rb_read;
+  logic [PREP_W-1:0] rot_bank_rdata   [BANKS];
+  logic              rot_port_read;
   logic              rot_return;
-  logic [       3:0] rot_return_beat;
+  logic              rot_port_bank;
+  logic              rot_return_bank;
+  logic [       4:0] rot_port_beat;
+  logic [       4:0] rot_return_beat;
+  logic              rot_port_entry;
   logic              rot_return_entry;
 
-  assign rot_en   = rot_read || rot_we || (rb_issue && rb_target == RB_ROT);
-  assign rot_addr = rot_read ? rot_raddr : rot_we ? rot_waddr : rb_rot_addr;
+  logic [PREP_W-1:0] rb_rot_rdata;
 
-  tgl_ram_sp #(
-      .DEPTH(ROT_DEPTH),
-      .WIDTH(PREP_W)
-  ) u_rot_mem (
-      .clk  (clk),
-      .en   (rot_en),
-      .we   (!rot_read && rot_we),
-      .addr (rot_addr),
-      .wdata(rot_wdata),
-      .rdata(rot_rdata)
-  );
+  assign rot_rb_read  = rb_issue && rb_target == RB_ROT;
+  assign rb_rot_rdata = rot_bank_rdata[rb_rot_addr[0]];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_rot_bank
+    logic                   read_here;
+    logic                   write_here;
+    logic                   readback_here;
+    logic                   en;
+    logic                   we;
+    logic [ROT_BANK_AW-1:0] addr;
+    logic [     PREP_W-1:0] wdata;
+
+    assign read_here = rot_read && rot_raddr[0] == 1'(bank);
+    assign write_here = rot_we && rot_waddr[0] == 1'(bank);
+    assign readback_here = rot_rb_read && rb_rot_addr[0] == 1'(bank);
+    assign rot_busy[bank] = read_here;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || ctl.dp_reset) begin
+        en <= 1'b0;
+        we <= 1'b0;
+      end else begin
+        en <= read_here || write_here || readback_here;
+        we <= !read_here && write_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      addr <= ROT_BANK_AW'((read_here ? rot_raddr : write_here ? rot_waddr : rb_rot_addr) >> 1);
+      if (write_here) wdata <= rot_wdata;
+    end
+
+    tgl_ram_sp #(
+        .DEPTH(ROT_BANK_DEPTH),
+        .WIDTH(PREP_W)
+    ) u_rot_mem (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rot_bank_rdata[bank])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
-      rot_return   <= 1'b0;
-      rot_ld.valid <= 1'b0;
+      rot_port_read <= 1'b0;
+      rot_return    <= 1'b0;
+      rot_ld.valid  <= 1'b0;
     end else begin
-      rot_return   <= rot_read;
-      rot_ld.valid <= rot_return;
+      rot_port_read <= rot_read;
+      rot_return    <= rot_port_read;
+      rot_ld.valid  <= rot_return;
     end
   end
 
   always_ff @(posedge clk) begin
-    rot_return_beat  <= rot_rbeat;
-    rot_return_entry <= rot_rentry;
+    rot_port_bank    <= rot_raddr[0];
+    rot_port_beat    <= rot_rbeat;
+    rot_port_entry   <= rot_rentry;
+    rot_return_bank  <= rot_port_bank;
+    rot_return_beat  <= rot_port_beat;
+    rot_return_entry <= rot_port_entry;
     if (rot_return) begin
       rot_ld.beat  <= rot_return_beat;
       rot_ld.entry <= rot_return_entry;
-      rot_ld.data  <= rot_rdata;
+      rot_ld.data  <= rot_bank_rdata[rot_return_bank];
     end
   end
 
@@ -480,12 +596,12 @@ module tgl_ctx
   end
 
   // LLR MEMORY
-  logic                         llr_en;
-  logic [$clog2(LLR_DEPTH)-1:0] llr_addr;
-  logic [        LLR_WIDTH-1:0] llr_rdata;
-  logic                         llr_return;
-  logic                         llr_return_entry;
-  logic [        LLR_REC_W-1:0] llr_record;
+  logic                              llr_en;
+  logic      [$clog2(LLR_DEPTH)-1:0] llr_addr;
+  logic      [        LLR_WIDTH-1:0] llr_rdata;
+  logic                              llr_return;
+  logic      [        LLR_REC_W-1:0] llr_record;
+  llr_base_t                         llr_base;
 
   assign llr_en = llr_read || llr_we || (rb_issue && rb_target == RB_LLR);
   assign llr_addr = llr_read ? $bits(
@@ -508,23 +624,8 @@ module tgl_ctx
       .rdata(llr_rdata)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.dp_reset) begin
-      llr_return   <= 1'b0;
-      llr_ld.valid <= 1'b0;
-    end else begin
-      llr_return   <= llr_read;
-      llr_ld.valid <= llr_return;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    llr_return_entry <= llr_rentry;
-    if (llr_return) begin
-      llr_ld.entry <= llr_return_entry;
-      llr_record   <= llr_rdata[LLR_REC_W-1:0];
-    end
-  end
+  assign llr_record = llr_rdata[LLR_REC_W-1:0];
+  assign llr_base   = llr_record[BASE_W-1:0];
 
   if (LLR_WIDTH > LLR_REC_W) begin : g_llr_pad
     logic unused_pad;
@@ -532,41 +633,122 @@ module tgl_ctx
     assign unused_pad = ^llr_rdata[LLR_WIDTH-1:LLR_REC_W];
   end
 
-  // Without reduction T is the identity.
-  always_comb begin
-    llr_ld.data = '0;
-    {llr_ld.data.error, llr_ld.data.inv_s2, llr_ld.data.sigma2, llr_ld.data.perm} = llr_record;
-    for (int level = 0; level < MAX_LEVELS; level++) llr_ld.data.t[level][level] = Z_W'(1);
+  // TRANSFORM MEMORY
+  // Banked like the rotation memory, so a T or Tinv write waits at most one cycle for a load.
+  logic [PREP_W-1:0] xform_rdata;
+  logic [PREP_W-1:0] rb_xform_rdata;
+  logic              xform_return;
+  logic              xform_return_bank;
+
+  if (LR_EN != 0) begin : g_xform
+    logic [PREP_W-1:0] bank_rdata[BANKS];
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic                     read_here;
+      logic                     write_here;
+      logic                     readback_here;
+      logic [XFORM_BANK_AW-1:0] addr;
+
+      assign read_here = xform_read && xform_raddr[0] == 1'(bank);
+      assign write_here = xform_we && xform_waddr[0] == 1'(bank);
+      assign readback_here = rb_issue && rb_target == RB_XFORM && rb_xform_addr[0] == 1'(bank);
+      assign xform_busy[bank] = read_here;
+      assign addr = XFORM_BANK_AW'(
+          (read_here ? xform_raddr : write_here ? xform_waddr : rb_xform_addr) >> 1);
+
+      tgl_ram_sp #(
+          .DEPTH(XFORM_BANK_DEPTH),
+          .WIDTH(PREP_W)
+      ) u_xform_mem (
+          .clk  (clk),
+          .en   (read_here || write_here || readback_here),
+          .we   (!read_here && write_here),
+          .addr (addr),
+          .wdata(xform_wdata),
+          .rdata(bank_rdata[bank])
+      );
+    end
+
+    assign xform_rdata = bank_rdata[xform_return_bank];
+    assign rb_xform_rdata = bank_rdata[rb_xform_addr[0]];
+  end else begin : g_no_xform
+    logic unused_xform;
+
+    assign xform_rdata = '0;
+    assign rb_xform_rdata = '0;
+    assign xform_busy = '0;
+    assign unused_xform = xform_we ^ (^xform_waddr) ^ (^xform_wdata) ^ (^xform_raddr) ^
+        (^rb_xform_addr) ^ xform_return_bank;
+  end
+
+  // LLR LOADS
+  logic [2:0] llr_return_beat;
+  logic       llr_return_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.dp_reset) begin
+      llr_return   <= 1'b0;
+      xform_return <= 1'b0;
+      llr_ld.valid <= 1'b0;
+    end else begin
+      llr_return   <= llr_read;
+      xform_return <= xform_read;
+      llr_ld.valid <= llr_return || xform_return;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    llr_return_beat   <= llr_rbeat;
+    xform_return_bank <= xform_raddr[0];
+    llr_return_entry  <= llr_rentry;
+    if (llr_return || xform_return) begin
+      llr_ld.beat  <= llr_return_beat;
+      llr_ld.entry <= llr_return_entry;
+      llr_ld.data  <= xform_return ? xform_rdata : PREP_W'(llr_base);
+    end
   end
 
   // READBACK DATA
   // The state word is captured with the request, since the state vector sits in flops.
   assign rb_state_word = {7'd0, rb_ctx_owner, 14'd0, 2'(rb_ctx_state)};
 
+  lll_status_t rb_status;
+
+  if (LR_EN != 0) begin : g_rb_status
+    assign rb_status = llr_record[LLR_REC_W-1:BASE_W];
+  end else begin : g_rb_no_status
+    assign rb_status = '0;
+  end
+
   always_ff @(posedge clk) begin
     if (rb_state == RB_IDLE && rb.req) begin
-      rb_data_q <= (rb_req_field == RB_FIELD_STATE && rb_req_in_range && rb_req_word == '0) ? rb_state_word : '0;
-    end else if (rb_state == RB_WAIT && rb_target == RB_NONE) begin
-      rb_data_q <= rb_data_q;
+      rb_data_q <= rb_req_word_now;
     end else if (rb_state == RB_READ) begin
       rb_data_q <= '0;
       case (rb_target)
         RB_ROT: begin
-          if (rb_field == 4'd0) begin
-            rb_data_q <= rot_rdata[32*rb_word[3:0]+:32];
+          if (rb_field == RB_FIELD_ROWS) begin
+            rb_data_q <= rb_rot_rdata[32*rb_word[3:0]+:32];
           end else if (rb_word < 12'(MAX_LEVELS)) begin
-            rb_data_q <= {16'd0, rot_rdata[DATA_W*rb_word[3:0]+:DATA_W]};
+            rb_data_q <= {16'd0, rb_rot_rdata[DATA_W*rb_word[3:0]+:DATA_W]};
           end else begin
-            rb_data_q <= 32'(rot_rdata[MAX_LEVELS*DATA_W+RECIP_W*rb_word[2:0]+:RECIP_W]);
+            rb_data_q <= 32'(rb_rot_rdata[RECIP_W*rb_word[3:0]+:RECIP_W]);
           end
         end
-        RB_TREE: rb_data_q <= tree_rb_word[rb_word[7:6]];
+        RB_TREE:  rb_data_q <= tree_rb_word[rb_word[7:6]];
+        RB_XFORM: rb_data_q <= rb_xform_rdata[32*rb_word[3:0]+:32];
         default: begin
-          case (rb_word[1:0])
-            2'd0: rb_data_q <= 32'(llr_rdata[PERM_W-1:0]);
-            2'd1: rb_data_q <= 32'(llr_rdata[PERM_W+:DATA_W]);
-            default: rb_data_q <= 32'(llr_rdata[PERM_W+DATA_W+:INV_S2_W]);
-          endcase
+          if (rb_field == RB_FIELD_STATUS) begin
+            rb_data_q <= 32'({
+              rb_status.degenerate, rb_status.overflow, rb_status.cap_reached, rb_status.swaps
+            });
+          end else begin
+            case (rb_word[1:0])
+              2'd0: rb_data_q <= 32'(llr_base.perm);
+              2'd1: rb_data_q <= 32'(llr_base.sigma2);
+              default: rb_data_q <= 32'(llr_base.inv_s2);
+            endcase
+          end
         end
       endcase
     end

@@ -33,30 +33,37 @@ module tgl_ctx_check
     // LOADS
     input logic                  rot_valid,
     input logic                  rot_entry,
-    input logic [           3:0] rot_beat,
+    input logic [           4:0] rot_beat,
     input logic [MAX_LEVELS-1:0] kb_valid,
     input logic [MAX_LEVELS-1:0] kb_entry,
     input logic                  llr_valid,
     input logic                  llr_entry,
+    input logic [           2:0] llr_beat,
 
     // PREP
-    input logic                    prep_valid,
-    input logic                    prep_ready,
-    input logic                    prep_last,
-    input prep_kind_e              prep_kind,
-    input logic       [       3:0] prep_index,
-    input mat_hdr_t                prep_hdr,
-    input logic       [PREP_W-1:0] prep_data,
-    input logic                    ready_set,
+    input logic                     prep_valid,
+    input logic                     prep_ready,
+    input logic                     prep_last,
+    input prep_kind_e               prep_kind,
+    input logic        [       3:0] prep_index,
+    input mat_hdr_t                 prep_hdr,
+    input logic        [PREP_W-1:0] prep_data,
+    input logic                     ready_set,
+    input lll_status_t              ready_status,
+    input lll_status_t              prep_status,
 
     // MEMORY PORTS
-    input logic       rot_read,
+    input logic [1:0] rot_busy,
     input logic       rot_we,
+    input logic       rot_wbank,
     input logic [3:0] tree_read,
     input logic       tree_we,
     input logic [1:0] tree_group,
     input logic       llr_read,
     input logic       llr_we,
+    input logic [1:0] xform_busy,
+    input logic       xform_we,
+    input logic       xform_wbank,
 
     // READBACK
     input logic        rb_req,
@@ -68,7 +75,9 @@ module tgl_ctx_check
   localparam int LLR_OFF = LLR_START + LOAD_SLACK;
   localparam int READY_BUDGET = 64;
   localparam int READBACK_BUDGET = 64;
-  localparam int PREP_BEATS = 1 + 2 * MAX_LAYERS;
+  localparam int PREP_BEATS = LR_EN != 0 ? PREP_BEATS_LR : PREP_BEATS_QR;
+  localparam int LLR_BEATS = LR_EN != 0 ? LLR_LD_BEATS_LR : 1;
+  localparam int LAST_OFF = LLR_OFF + LLR_BEATS - 1;
 
   function automatic int tree_off(input int level);
     return stage_start(MAX_LEVELS - 1 - level) + LOAD_SLACK;
@@ -82,22 +91,23 @@ module tgl_ctx_check
   always_ff @(posedge clk) was_reset <= reset;
 
   // PREVIOUS CYCLE
-  logic                    claim_q;
-  logic                    claim_bank_q;
-  logic       [ PRB_W-1:0] claim_prb_q;
-  logic                    release_valid_q;
-  logic                    release_bank_q;
-  logic       [SLOT_W-1:0] release_slot_q;
-  logic                    prep_valid_q;
-  logic                    prep_ready_q;
-  logic                    prep_last_q;
-  prep_kind_e              prep_kind_q;
-  logic       [       3:0] prep_index_q;
-  mat_hdr_t                prep_hdr_q;
-  logic       [PREP_W-1:0] prep_data_q;
-  logic                    rb_req_q;
-  logic                    rb_ack_q;
-  logic       [      31:0] rb_addr_q;
+  logic                     claim_q;
+  logic                     claim_bank_q;
+  logic        [ PRB_W-1:0] claim_prb_q;
+  logic                     release_valid_q;
+  logic                     release_bank_q;
+  logic        [SLOT_W-1:0] release_slot_q;
+  logic                     prep_valid_q;
+  logic                     prep_ready_q;
+  logic                     prep_last_q;
+  prep_kind_e               prep_kind_q;
+  logic        [       3:0] prep_index_q;
+  mat_hdr_t                 prep_hdr_q;
+  logic        [PREP_W-1:0] prep_data_q;
+  lll_status_t              prep_status_q;
+  logic                     rb_req_q;
+  logic                     rb_ack_q;
+  logic        [      31:0] rb_addr_q;
 
   always_ff @(posedge clk) begin
     claim_q         <= claim;
@@ -113,6 +123,7 @@ module tgl_ctx_check
     prep_index_q    <= prep_index;
     prep_hdr_q      <= prep_hdr;
     prep_data_q     <= prep_data;
+    prep_status_q   <= prep_status;
     rb_req_q        <= rb_req;
     rb_ack_q        <= rb_ack;
     rb_addr_q       <= rb_addr;
@@ -172,27 +183,36 @@ module tgl_ctx_check
 
   // LOAD SCHEDULE
   // Bit k of a history holds the trigger of k + 1 cycles ago.
-  logic [LLR_OFF-1:0] trigger_history;
-  logic [LLR_OFF-1:0] entry_history;
+  logic [LAST_OFF-1:0] trigger_history;
+  logic [LAST_OFF-1:0] entry_history;
 
   always_ff @(posedge clk) begin
     if (reset) trigger_history <= '0;
-    else trigger_history <= {trigger_history[LLR_OFF-2:0], trigger};
-    entry_history <= {entry_history[LLR_OFF-2:0], trigger_entry};
+    else trigger_history <= {trigger_history[LAST_OFF-2:0], trigger};
+    entry_history <= {entry_history[LAST_OFF-2:0], trigger_entry};
+  end
+
+  // Every load ends before the first RE of the run it serves can reach its consumer.
+  if (ROT_OFF + ROT_BEATS - 1 >= LOAD_LEAD) begin : g_rot_late
+    $error("rotation load ends %0d cycles after its trigger", ROT_OFF + ROT_BEATS - 1);
+  end
+
+  if (LAST_OFF >= LLR_START + LOAD_LEAD) begin : g_llr_late
+    $error("llr load ends %0d cycles after its trigger", LAST_OFF);
   end
 
   for (genvar beat = 0; beat < ROT_BEATS; beat++) begin : g_rot
     assert property (@(posedge clk) disable iff (reset)
-        trigger_history[ROT_OFF+beat-1] |-> rot_valid && rot_beat == 4'(beat) &&
+        trigger_history[ROT_OFF+beat-1] |-> rot_valid && rot_beat == 5'(beat) &&
         rot_entry == entry_history[ROT_OFF+beat-1])
     else $error("rotation beat %0d not loaded on schedule", beat);
 
     assert property (@(posedge clk) disable iff (reset)
-        rot_valid && rot_beat == 4'(beat) |-> trigger_history[ROT_OFF+beat-1])
+        rot_valid && rot_beat == 5'(beat) |-> trigger_history[ROT_OFF+beat-1])
     else $error("rotation beat %0d loaded without a trigger", beat);
   end
 
-  assert property (@(posedge clk) disable iff (reset) rot_valid |-> rot_beat < 4'(ROT_BEATS))
+  assert property (@(posedge clk) disable iff (reset) rot_valid |-> rot_beat < 5'(ROT_BEATS))
   else $error("rotation beat out of range");
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level
@@ -210,15 +230,22 @@ module tgl_ctx_check
     else $error("level %0d loaded without a trigger", level);
   end
 
-  assert property (@(posedge clk) disable iff (reset)
-      trigger_history[LLR_OFF-1] |-> llr_valid && llr_entry == entry_history[LLR_OFF-1])
-  else $error("llr record not loaded on schedule");
+  for (genvar beat = 0; beat < LLR_BEATS; beat++) begin : g_llr
+    assert property (@(posedge clk) disable iff (reset)
+        trigger_history[LLR_OFF+beat-1] |-> llr_valid && llr_beat == 3'(beat) &&
+        llr_entry == entry_history[LLR_OFF+beat-1])
+    else $error("llr beat %0d not loaded on schedule", beat);
 
-  assert property (@(posedge clk) disable iff (reset) llr_valid |-> trigger_history[LLR_OFF-1])
-  else $error("llr record loaded without a trigger");
+    assert property (@(posedge clk) disable iff (reset)
+        llr_valid && llr_beat == 3'(beat) |-> trigger_history[LLR_OFF+beat-1])
+    else $error("llr beat %0d loaded without a trigger", beat);
+  end
+
+  assert property (@(posedge clk) disable iff (reset) llr_valid |-> int'(llr_beat) < LLR_BEATS)
+  else $error("llr beat %0d out of range", llr_beat);
 
   // MEMORY PORTS
-  assert property (@(posedge clk) disable iff (reset) !(rot_read && rot_we))
+  assert property (@(posedge clk) disable iff (reset) !(rot_we && rot_busy[rot_wbank]))
   else $error("rotation write collides with a scheduled read");
 
   assert property (@(posedge clk) disable iff (reset) !(tree_we && tree_read[tree_group]))
@@ -227,12 +254,18 @@ module tgl_ctx_check
   assert property (@(posedge clk) disable iff (reset) !(llr_read && llr_we))
   else $error("llr write collides with a scheduled read");
 
+  assert property (@(posedge clk) disable iff (reset) !(xform_we && xform_busy[xform_wbank]))
+  else $error("transform write collides with a scheduled read");
+
+  assert property (@(posedge clk) disable iff (reset) LR_EN == 0 |-> xform_busy == '0 && !xform_we)
+  else $error("transform memory used without the reduction");
+
   // PREP STREAM
-  logic [4:0] prep_beat;
+  logic [5:0] prep_beat;
 
   always_ff @(posedge clk) begin
     if (reset) prep_beat <= '0;
-    else if (prep_valid && prep_ready) prep_beat <= prep_last ? '0 : prep_beat + 5'd1;
+    else if (prep_valid && prep_ready) prep_beat <= prep_last ? '0 : prep_beat + 6'd1;
   end
 
   assert property (@(posedge clk) disable iff (reset || was_reset)
@@ -245,28 +278,83 @@ module tgl_ctx_check
       prep_valid && prep_beat != '0 && prep_valid_q |-> prep_hdr == prep_hdr_q)
   else $error("prep header changed within a context");
 
-  if (LR_EN == 0) begin : g_prep_order
-    prep_kind_e expect_kind;
-    logic [3:0] expect_index;
+  // Beat order: TINV 0-3, T 0-3 and BOUNDS with the reduction, then DIAG 0-1, RCOL 0-15, QROW 0-15.
+  localparam int QR_FIRST = LR_EN != 0 ? PREP_BEATS_LR - PREP_BEATS_QR : 0;
+  localparam int RCOL_FIRST = QR_FIRST + 2;
+  localparam int QROW_FIRST = RCOL_FIRST + MAX_LEVELS;
 
-    always_comb begin
-      if (prep_beat == '0) begin
-        expect_kind  = PREP_DIAG;
-        expect_index = prep_index;
-      end else if (prep_beat <= 5'(MAX_LAYERS)) begin
-        expect_kind  = PREP_RCOL;
-        expect_index = 4'(prep_beat - 5'd1);
-      end else begin
-        expect_kind  = PREP_QROW;
-        expect_index = 4'(prep_beat - 5'd1 - 5'(MAX_LAYERS));
-      end
+  prep_kind_e expect_kind;
+  logic [3:0] expect_index;
+
+  always_comb begin
+    if (int'(prep_beat) < 4 && QR_FIRST != 0) begin
+      expect_kind  = PREP_TINV;
+      expect_index = 4'(prep_beat);
+    end else if (int'(prep_beat) < 8 && QR_FIRST != 0) begin
+      expect_kind  = PREP_T;
+      expect_index = 4'(int'(prep_beat) - 4);
+    end else if (int'(prep_beat) < QR_FIRST) begin
+      expect_kind  = PREP_BOUNDS;
+      expect_index = '0;
+    end else if (int'(prep_beat) < RCOL_FIRST) begin
+      expect_kind  = PREP_DIAG;
+      expect_index = 4'(int'(prep_beat) - QR_FIRST);
+    end else if (int'(prep_beat) < QROW_FIRST) begin
+      expect_kind  = PREP_RCOL;
+      expect_index = 4'(int'(prep_beat) - RCOL_FIRST);
+    end else begin
+      expect_kind  = PREP_QROW;
+      expect_index = 4'(int'(prep_beat) - QROW_FIRST);
     end
-
-    assert property (@(posedge clk) disable iff (reset)
-        prep_valid |-> prep_kind == expect_kind && prep_index == expect_index &&
-        prep_last == (prep_beat == 5'(PREP_BEATS - 1)))
-    else $error("prep beat %0d out of order", prep_beat);
   end
+
+  assert property (@(posedge clk) disable iff (reset)
+      prep_valid |-> prep_kind == expect_kind && prep_index == expect_index &&
+      prep_last == (int'(prep_beat) == PREP_BEATS - 1))
+  else $error("prep beat %0d out of order (kind %0d index %0d)", prep_beat, prep_kind, prep_index);
+
+  assert property (@(posedge clk) disable iff (reset || was_reset)
+      prep_valid && prep_beat != '0 && prep_valid_q |-> prep_status == prep_status_q)
+  else $error("prep status changed within a context");
+
+  // BOUNDS
+  function automatic logic bounds_ok(input logic [PREP_W-1:0] data);
+    logic signed [Z_W-1:0] low;
+    logic signed [Z_W-1:0] high;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      low  = data[Z_W*level+:Z_W];
+      high = data[MAX_LEVELS*Z_W+Z_W*level+:Z_W];
+      if (low < -Z_W'(T_MAX) || high < -Z_W'(T_MAX) || low > high) return 1'b0;
+    end
+    return data[PREP_W-1:2*MAX_LEVELS*Z_W] == '0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset)
+      prep_valid && prep_kind == PREP_BOUNDS |-> bounds_ok(
+      prep_data
+  ))
+  else $error("bounds outside [-127, 127] or crossed");
+
+  // READY
+  // READY follows the last beat of its context, and no context is left unwritten behind it.
+  logic pending;
+
+  always_ff @(posedge clk) begin
+    if (reset) pending <= 1'b0;
+    else if (prep_valid && prep_ready && prep_last) pending <= 1'b1;
+    else if (ready_set) pending <= 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (reset) ready_set |-> pending)
+  else $error("context written before its last beat");
+
+  assert property (@(posedge clk) disable iff (reset)
+      prep_valid && prep_ready && prep_last |-> !pending || ready_set)
+  else $error("last beat of a context taken while the one before is not written");
+
+  assert property (@(posedge clk) disable iff (reset)
+      ready_set |-> LR_EN != 0 || ready_status == '0)
+  else $error("reduction status without the reduction");
 
   assert property (@(posedge clk) disable iff (reset)
       prep_valid && prep_ready && prep_last |-> ##[0:READY_BUDGET] ready_set)
@@ -289,7 +377,7 @@ module tgl_ctx_check
   cover property (@(posedge clk) release_valid);
   cover property (@(posedge clk) trigger ##RUN_CYCLES trigger);
   cover property (@(posedge clk) prep_valid && !prep_ready);
-  cover property (@(posedge clk) rb_req && rot_read);
+  cover property (@(posedge clk) rb_req && rot_busy != '0);
   cover property (@(posedge clk) rb_ack);
 
 endmodule
@@ -321,6 +409,7 @@ bind tgl_ctx tgl_ctx_check #(
     .kb_entry     (kb_ld.entry),
     .llr_valid    (llr_ld.valid),
     .llr_entry    (llr_ld.entry),
+    .llr_beat     (llr_ld.beat),
     .prep_valid   (prep.valid),
     .prep_ready   (prep.ready),
     .prep_last    (prep.last),
@@ -329,13 +418,19 @@ bind tgl_ctx tgl_ctx_check #(
     .prep_hdr     (prep.hdr),
     .prep_data    (prep.data),
     .ready_set    (ready_set),
-    .rot_read     (rot_read),
+    .ready_status (ready_status),
+    .prep_status  (prep.status),
+    .rot_busy     (rot_busy),
     .rot_we       (rot_we),
+    .rot_wbank    (rot_waddr[0]),
     .tree_read    (tree_read),
     .tree_we      (tree_we),
     .tree_group   (tree_wgroup),
     .llr_read     (llr_read),
     .llr_we       (llr_we),
+    .xform_busy   (xform_busy),
+    .xform_we     (xform_we),
+    .xform_wbank  (xform_waddr[0]),
     .rb_req       (rb.req),
     .rb_addr      (rb.addr),
     .rb_ack       (rb.ack)

@@ -3,10 +3,13 @@ module tgl_ctx_sched
   import tgl_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter int NUM_PRB = tgl_pkg::NUM_PRB,
+    parameter int NUM_PRB    = tgl_pkg::NUM_PRB,
     // verilator lint_on VARHIDDEN
-    parameter int CTX_W   = 10,
-    parameter int ROT_AW  = 13
+    parameter int CTX_W      = 10,
+    parameter int ROT_AW     = 14,
+    parameter int XFORM_AW   = 13,
+    parameter int LR_EN      = 0,
+    parameter int TREE_AHEAD = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,9 +22,9 @@ module tgl_ctx_sched
     input logic             trigger_entry,
 
     // ROTATION READS
-    output logic              rot_read,
+    output logic              rot_read,  // one cycle ahead of the memory port
     output logic [ROT_AW-1:0] rot_addr,
-    output logic [       3:0] rot_beat,
+    output logic [       4:0] rot_beat,
     output logic              rot_entry,
 
     // TREE READS
@@ -31,16 +34,21 @@ module tgl_ctx_sched
     output logic [      3:0] tree_entry,
     output logic [      3:0] tree_busy_ahead,
 
-    // LLR READ
-    output logic             llr_read,
-    output logic [CTX_W-1:0] llr_addr,
-    output logic             llr_entry
+    // LLR READS
+    output logic                llr_read,    // base record
+    output logic [   CTX_W-1:0] llr_addr,
+    output logic                xform_read,  // rows of T
+    output logic [XFORM_AW-1:0] xform_addr,
+    output logic [         2:0] llr_beat,
+    output logic                llr_entry
 );
 
   // OFFSETS
   // A memory is read two cycles before its load cycle: one for the read and one for the output
-  // register. The slot match is registered, so it is taken three cycles before.
+  // register. The slot match is registered, so it is taken three cycles before. The rotation
+  // memory has a register stage in front of its port, so its match is taken four cycles before.
   localparam int ROT_OFF = LOAD_SLACK;
+  localparam int LLR_BEATS = LR_EN != 0 ? LLR_LD_BEATS_LR : 1;
   localparam int LLR_OFF = LLR_START + LOAD_SLACK;
   localparam int LAST_AGE = LLR_OFF;
   localparam int NUM_SLOTS = LAST_AGE / RUN_CYCLES + 1;
@@ -101,7 +109,7 @@ module tgl_ctx_sched
     rot_start_ctx = '0;
     rot_start_entry = 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (slot_valid[slot] && slot_age[slot] == AGE_W'(ROT_OFF - 3)) begin
+      if (slot_valid[slot] && slot_age[slot] == AGE_W'(ROT_OFF - 4)) begin
         rot_start = 1'b1;
         rot_start_ctx = slot_ctx[slot];
         rot_start_entry = slot_entry[slot];
@@ -117,8 +125,8 @@ module tgl_ctx_sched
       rot_read <= 1'b1;
       rot_beat <= '0;
     end else if (rot_read) begin
-      rot_read <= rot_beat != 4'(ROT_BEATS - 1);
-      rot_beat <= rot_beat + 4'd1;
+      rot_read <= rot_beat != 5'(ROT_BEATS - 1);
+      rot_beat <= rot_beat + 5'd1;
     end
   end
 
@@ -159,7 +167,9 @@ module tgl_ctx_sched
             match_level = 2'(level);
             match_entry = slot_entry[slot];
           end
-          if (slot_valid[slot] && slot_age[slot] == AGE_W'(tree_off(4 * group + level) - 4)) begin
+          if (slot_valid[slot] && slot_age[slot] == AGE_W'(tree_off(
+                  4 * group + level
+              ) - 2 - TREE_AHEAD)) begin
             ahead = 1'b1;
           end
         end
@@ -203,13 +213,25 @@ module tgl_ctx_sched
     end
   end
 
+  // Beat 0 reads the base record, and in reduction builds beats 1 to 4 read the rows of T.
+  logic llr_loading;
+
   always_ff @(posedge clk) begin
     if (!rst_n || dp_reset) begin
-      llr_read <= 1'b0;
-    end else begin
-      llr_read <= llr_match;
+      llr_loading <= 1'b0;
+      llr_beat <= '0;
+    end else if (llr_match) begin
+      llr_loading <= 1'b1;
+      llr_beat <= '0;
+    end else if (llr_loading) begin
+      llr_loading <= int'(llr_beat) != LLR_BEATS - 1;
+      llr_beat <= llr_beat + 3'd1;
     end
   end
+
+  assign llr_read   = llr_loading && llr_beat == '0;
+  assign xform_read = LR_EN != 0 && llr_loading && llr_beat != '0;
+  assign xform_addr = {llr_addr, 1'b0, 2'(llr_beat - 3'd1)};
 
   always_ff @(posedge clk) begin
     if (llr_match) begin
