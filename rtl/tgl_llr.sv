@@ -1,8 +1,9 @@
-// Max-log LLRs of each RE from its candidate list.
+// Max-log LLRs of each RE from its candidate list, and the list of a store job.
 module tgl_llr
   import tgl_pkg::*;
 #(
-    parameter bit LR_EN = 1'b0
+    parameter bit LR_EN   = 1'b1,
+    parameter bit ITER_EN = 1'b1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -10,7 +11,8 @@ module tgl_llr
           tgl_cand_if.sink       cand,
           tgl_llr_ld_if.consumer llr_ld,
           tgl_res_if.source      res,
-          tgl_rel_if.source      rel
+          tgl_rel_if.source      rel,
+          tgl_store_if.source    store
 );
 
   // SIZES AND WIDTHS
@@ -20,8 +22,13 @@ module tgl_llr
   localparam int BEAT_W = $clog2(LIST_BEATS);
   localparam int LABELS = 4;  // label bits per real dimension
   localparam int BITS = 2 * LABELS;  // bits per layer
-  localparam int AMP_W = Z_W + 2;
-  localparam int SQ_W = 2 * (Z_W + 1);
+  localparam int BACK_STAGES = 3;
+  localparam int AMP_W = LR_EN ? 20 : Z_W + 2;  // 2x - 1 before saturation
+  localparam int E_W = 9;  // e = sat(2x - 1, 9)
+  localparam int LEVEL_BITS = 6;  // clamped level v
+  localparam int SQ_W = 2 * E_W - 1;
+  localparam int SQ_LOW = 1 << (2 * E_W - 2);  // e = -256
+  localparam int SQ_HIGH = ((1 << (E_W - 1)) - 1) * ((1 << (E_W - 1)) - 1);  // e = 255
   localparam int ENERGY_W = SQ_W + $clog2(MAX_LEVELS);
   localparam int CORR_W = DATA_W + ENERGY_W;
   localparam int CORR_SHIFT = 10;
@@ -34,14 +41,15 @@ module tgl_llr
   localparam int DIFF_W = SCALED_W + 1;
   localparam int LLR_SHIFT = 22;
   localparam int QUOT_W = DIFF_W - LLR_SHIFT;
-  localparam int PIPE_DEPTH = 12;
-  localparam int MIN_STAGE = 6;  // stage that closes the running minima
+  localparam int BASE_W = $bits(llr_base_t);
 
-  if (LR_EN) begin : g_reduction_error
-    $error(
-        "tgl_llr: LR_EN = 1 needs the back-transform s' = Tz, which this unit does not have yet"
-    );
-  end
+  // STAGES
+  localparam int SQUARE_STAGE = BACK_STAGES;
+  localparam int NOISE_STAGE = SQUARE_STAGE + 3;  // reads sigma^2 and 1/sigma^2
+  localparam int MPRIME_STAGE = NOISE_STAGE + 1;
+  localparam int BEST_STAGE = MPRIME_STAGE + 1;
+  localparam int MIN_STAGE = BEST_STAGE + 1;  // closes the running minima
+  localparam int PIPE_DEPTH = MIN_STAGE + LIST_BEATS + 2;
 
   if (LLR_LAT != PIPE_DEPTH) begin : g_latency_error
     $error("tgl_llr: pipeline depth %0d differs from LLR_LAT %0d", PIPE_DEPTH, LLR_LAT);
@@ -50,42 +58,45 @@ module tgl_llr
   typedef logic signed [MPRIME_W-1:0] mprime_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic [MAX_LEVELS-1:0][LABELS-1:0] labels_t;
+  typedef logic signed [LEVEL_BITS-1:0] level_t;
 
   // Per-beat pipeline tag
   typedef struct packed {
-    logic              first;
-    logic              entry;
-    logic [BEAT_W-1:0] beat;
-    mod_e              modulation;
+    logic               first;
+    logic               entry;
+    logic [BEAT_W-1:0]  beat;
+    mod_e               modulation;
+    logic [LAYER_W-1:0] layers;
   } tag_t;
 
   logic datapath_reset;
   assign datapath_reset = !rst_n || ctl.dp_reset;
 
   // LABELS
-  function automatic logic signed [Z_W-1:0] clamp_z(input mod_e modulation,
-                                                    input logic signed [Z_W-1:0] z);
-    if (z < omega_min(modulation)) return omega_min(modulation);
-    if (z > omega_max(modulation)) return omega_max(modulation);
-    return z;
+  // The level is clamped to the constellation, +-(2^m - 1) for m bits per dimension.
+  function automatic level_t clamp_level(input mod_e modulation,
+                                         input logic signed [AMP_W-1:0] amplitude);
+    logic signed [AMP_W-1:0] top;
+    top = AMP_W'((1 << (int'(modulation) + 1)) - 1);
+    if (amplitude > top) return LEVEL_BITS'(top);
+    if (amplitude < -top) return LEVEL_BITS'(-top);
+    return amplitude[LEVEL_BITS-1:0];
   endfunction
 
   // Bit 0 is b0 on I or b1 on Q, and so on up the dimension.
   function automatic logic [LABELS-1:0] dimension_label(input mod_e modulation,
-                                                        input logic signed [Z_W-1:0] z);
-    logic signed [     Z_W:0] level;
-    logic        [     Z_W:0] remainder;
-    logic        [     Z_W:0] half;
-    logic        [LABELS-1:0] label;
-    int                       bits_per_dim;
-    level = (Z_W + 1)'(2 * int'(z) - 1);
+                                                        input level_t level);
+    logic [LEVEL_BITS-1:0] remainder;
+    logic [LEVEL_BITS-1:0] half;
+    logic [    LABELS-1:0] label;
+    int                    bits_per_dim;
     bits_per_dim = int'(modulation) + 1;
     label = '0;
     label[0] = level < 0;
     remainder = level < 0 ? -level : level;
     for (int position = 1; position < LABELS; position++) begin
       if (position < bits_per_dim) begin
-        half = (Z_W + 1)'(1) << (bits_per_dim - position);
+        half = LEVEL_BITS'(1) << (bits_per_dim - position);
         if (remainder < half) begin
           remainder = half - remainder;
         end else begin
@@ -97,22 +108,32 @@ module tgl_llr
     return label;
   endfunction
 
-  // CONSUMER CACHE
-  // T is not stored while reduction is absent.
-  logic unused_transform;
-  assign unused_transform = ^llr_ld.data.t;
+  // e^2 of e = sat(2x - 1, 9), squared before the saturation select
+  function automatic logic [SQ_W-1:0] level_square(input logic signed [AMP_W-1:0] amplitude);
+    logic signed [    E_W-1:0] low;
+    logic        [AMP_W-E_W:0] upper;
+    low   = amplitude[E_W-1:0];
+    upper = amplitude[AMP_W-1:E_W-1];
+    if (upper == '0 || upper == '1) return SQ_W'((2 * E_W)'(low) * (2 * E_W)'(low));
+    if (amplitude < 0) return SQ_W'(SQ_LOW);
+    return SQ_W'(SQ_HIGH);
+  endfunction
 
-  logic [  PERM_W-1:0] cache_perm  [ENTRIES];
-  logic [  DATA_W-1:0] cache_sigma2[ENTRIES];
-  logic [INV_S2_W-1:0] cache_inv_s2[ENTRIES];
-  logic                cache_error [ENTRIES];
+  // CONSUMER CACHE
+  llr_base_t                ld_base;
+  logic      [  PERM_W-1:0] cache_perm  [ENTRIES];
+  logic      [  DATA_W-1:0] cache_sigma2[ENTRIES];
+  logic      [INV_S2_W-1:0] cache_inv_s2[ENTRIES];
+  logic                     cache_error [ENTRIES];
+
+  assign ld_base = llr_ld.data[BASE_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (llr_ld.valid) begin
-      cache_perm[llr_ld.entry]   <= llr_ld.data.perm;
-      cache_sigma2[llr_ld.entry] <= llr_ld.data.sigma2;
-      cache_inv_s2[llr_ld.entry] <= llr_ld.data.inv_s2;
-      cache_error[llr_ld.entry]  <= llr_ld.data.error;
+    if (llr_ld.valid && llr_ld.beat == '0) begin
+      cache_perm[llr_ld.entry]   <= ld_base.perm;
+      cache_sigma2[llr_ld.entry] <= ld_base.sigma2;
+      cache_inv_s2[llr_ld.entry] <= ld_base.inv_s2;
+      cache_error[llr_ld.entry]  <= ld_base.error;
     end
   end
 
@@ -129,6 +150,7 @@ module tgl_llr
   assign in_tag.entry      = cand.sb.entry;
   assign in_tag.beat       = cand.first ? '0 : beat_count;
   assign in_tag.modulation = cand.sb.modulation;
+  assign in_tag.layers     = cand.sb.layers;
 
   // TAG PIPELINE
   logic [MIN_STAGE-1:0] tag_valid;
@@ -144,43 +166,88 @@ module tgl_llr
     for (int s = 1; s < MIN_STAGE; s++) tag[s] <= tag[s-1];
   end
 
-  // CANDIDATE CARRY
-  labels_t                label_pipe [5][CANDS];
-  logic                   cvalid_pipe[5][CANDS];
-  logic    [METRIC_W-1:0] metric_pipe[4][CANDS];
+  // STAGES 0 TO 2: BACK-TRANSFORM
+  logic [CANDS-1:0][MAX_LEVELS-1:0][  Z_W-1:0] in_z;
+  logic [CANDS-1:0][MAX_LEVELS-1:0][AMP_W-1:0] amplitude;
+
+  for (genvar c = 0; c < CANDS; c++) begin : g_z
+    assign in_z[c] = cand.cand[c].z;
+  end
+
+  if (LR_EN) begin : g_back
+    tgl_llr_back #(
+        .CANDS(CANDS),
+        .AMP_W(AMP_W)
+    ) u_back (
+        .clk      (clk),
+        .ld_valid (llr_ld.valid),
+        .ld_entry (llr_ld.entry),
+        .ld_beat  (llr_ld.beat),
+        .ld_data  (llr_ld.data),
+        .in_entry (cand.sb.entry),
+        .in_layers(cand.sb.layers),
+        .in_z     (in_z),
+        .amp      (amplitude)
+    );
+  end else begin : g_direct
+    // Without reduction x = z, delayed to the same stage as the back-transform.
+    logic [CANDS-1:0][MAX_LEVELS-1:0][AMP_W-1:0] amp_line[BACK_STAGES];
+    logic unused_load;
+
+    assign unused_load = ^llr_ld.data[PREP_W-1:BASE_W];
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < CANDS; c++) begin
+        for (int i = 0; i < MAX_LEVELS; i++) begin
+          amp_line[0][c][i] <= AMP_W'(2 * int'(signed'(in_z[c][i])) - 1);
+        end
+      end
+      for (int s = 1; s < BACK_STAGES; s++) amp_line[s] <= amp_line[s-1];
+    end
+
+    assign amplitude = amp_line[BACK_STAGES-1];
+  end
+
+  // STAGE 3: SQUARES AND LABELS
+  mod_e               square_modulation;
+  logic    [SQ_W-1:0] square            [CANDS] [MAX_LEVELS];
+  labels_t            level_label       [CANDS];
+
+  assign square_modulation = tag[SQUARE_STAGE-1].modulation;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
       for (int i = 0; i < MAX_LEVELS; i++) begin
-        label_pipe[0][c][i] <=
-            dimension_label(cand.sb.modulation, clamp_z(cand.sb.modulation, cand.cand[c].z[i]));
+        if (LAYER_W'(i / 2) < tag[SQUARE_STAGE-1].layers) begin
+          square[c][i] <= level_square(amplitude[c][i]);
+        end else begin
+          square[c][i] <= '0;
+        end
+        level_label[c][i] <= dimension_label(
+            square_modulation, clamp_level(square_modulation, amplitude[c][i])
+        );
       end
+    end
+  end
+
+  // CANDIDATE CARRY
+  // Stage s of a pipe holds the value that belongs with stage s of the datapath.
+  labels_t                label_pipe [SQUARE_STAGE+1:MPRIME_STAGE][CANDS];
+  logic                   cvalid_pipe[             0:MPRIME_STAGE][CANDS];
+  logic    [METRIC_W-1:0] metric_pipe[              0:NOISE_STAGE][CANDS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CANDS; c++) begin
       cvalid_pipe[0][c] <= cand.cand[c].valid;
       metric_pipe[0][c] <= cand.cand[c].metric;
-      for (int s = 1; s < 5; s++) begin
-        label_pipe[s][c]  <= label_pipe[s-1][c];
-        cvalid_pipe[s][c] <= cvalid_pipe[s-1][c];
-      end
-      for (int s = 1; s < 4; s++) metric_pipe[s][c] <= metric_pipe[s-1][c];
+      for (int s = 1; s <= MPRIME_STAGE; s++) cvalid_pipe[s][c] <= cvalid_pipe[s-1][c];
+      for (int s = 1; s <= NOISE_STAGE; s++) metric_pipe[s][c] <= metric_pipe[s-1][c];
+      label_pipe[SQUARE_STAGE+1][c] <= level_label[c];
+      for (int s = SQUARE_STAGE + 2; s <= MPRIME_STAGE; s++) label_pipe[s][c] <= label_pipe[s-1][c];
     end
   end
 
-  // STAGE 0: SQUARED AMPLITUDES
-  logic [SQ_W-1:0] square[CANDS][MAX_LEVELS];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDS; c++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
-        logic signed [AMP_W-1:0] amplitude;
-        amplitude = AMP_W'(2 * int'(signed'(cand.cand[c].z[i])) - 1);
-        if (LAYER_W'(i / 2) < cand.sb.layers)
-          square[c][i] <= SQ_W'((2 * AMP_W)'(amplitude) * (2 * AMP_W)'(amplitude));
-        else square[c][i] <= '0;
-      end
-    end
-  end
-
-  // STAGE 1: SIXTEEN TO FOUR
+  // STAGE 4: SIXTEEN TO FOUR
   logic [ENERGY_W-1:0] energy_part[CANDS][4];
 
   always_ff @(posedge clk) begin
@@ -192,7 +259,7 @@ module tgl_llr
     end
   end
 
-  // STAGE 2: ENERGY
+  // STAGE 5: ENERGY
   logic [ENERGY_W-1:0] energy[CANDS];
 
   always_ff @(posedge clk) begin
@@ -201,37 +268,38 @@ module tgl_llr
     end
   end
 
-  // STAGE 3: REGULARIZATION TERM AND SCALE PRODUCT
+  // STAGE 6: REGULARIZATION TERM AND SCALE PRODUCT
   logic [           CORR_W-1:0] correction    [CANDS];
   logic [         SC_RAW_W-1:0] scale_product;
   logic [SC_RAW_W-SC_SHIFT-1:0] scale_raw;
   logic [         INV_S2_W-1:0] inv_s2_read;
   logic [        FOUR_A2_W-1:0] four_a2_read;
 
-  assign inv_s2_read   = cache_inv_s2[tag[2].entry];
-  assign four_a2_read  = four_a2(tag[2].modulation);
+  assign inv_s2_read   = cache_inv_s2[tag[NOISE_STAGE-1].entry];
+  assign four_a2_read  = four_a2(tag[NOISE_STAGE-1].modulation);
   assign scale_product = SC_RAW_W'(inv_s2_read) * SC_RAW_W'(four_a2_read);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      correction[c] <= CORR_W'(cache_sigma2[tag[2].entry]) * CORR_W'(energy[c]);
+      correction[c] <= CORR_W'(cache_sigma2[tag[NOISE_STAGE-1].entry]) * CORR_W'(energy[c]);
     end
     scale_raw <= (SC_RAW_W - SC_SHIFT)'(scale_product >> SC_SHIFT);
   end
 
-  // STAGE 4: CORRECTED METRIC
+  // STAGE 7: CORRECTED METRIC
   mprime_t                   mprime[CANDS];
   logic    [LLR_SCALE_W-1:0] scale;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      mprime[c] <= mprime_t'(metric_pipe[3][c]) - mprime_t'(correction[c][CORR_W-1:CORR_SHIFT]);
+      mprime[c] <= mprime_t'(metric_pipe[NOISE_STAGE][c])
+                 - mprime_t'(correction[c][CORR_W-1:CORR_SHIFT]);
     end
     if (scale_raw[SC_RAW_W-SC_SHIFT-1:LLR_SCALE_W] != '0) scale <= '1;
     else scale <= scale_raw[LLR_SCALE_W-1:0];
   end
 
-  // STAGE 5: BEST OF THE BEAT AND SCALE HALVES
+  // STAGE 8: BEST OF THE BEAT AND SCALE HALVES
   // One compare of the two candidates serves every bit, and the scaled metric keeps the
   // order of m' because the scale is never negative.
   logic second_lower;
@@ -249,8 +317,8 @@ module tgl_llr
         for (int j = 0; j < LABELS; j++) begin
           logic qualify_0;
           logic qualify_1;
-          qualify_0 = cvalid_pipe[4][0] && (label_pipe[4][0][i][j] == 1'(v));
-          qualify_1 = cvalid_pipe[4][1] && (label_pipe[4][1][i][j] == 1'(v));
+          qualify_0 = cvalid_pipe[MPRIME_STAGE][0] && (label_pipe[MPRIME_STAGE][0][i][j] == 1'(v));
+          qualify_1 = cvalid_pipe[MPRIME_STAGE][1] && (label_pipe[MPRIME_STAGE][1][i][j] == 1'(v));
           beat_has[v][i][j]  <= qualify_0 || qualify_1;
           beat_pick[v][i][j] <= qualify_1 && (!qualify_0 || second_lower);
         end
@@ -264,7 +332,7 @@ module tgl_llr
     end
   end
 
-  // STAGE 6: RUNNING MINIMA AND SCALED METRICS
+  // STAGE 9: RUNNING MINIMA AND SCALED METRICS
   // The minima and the scaled metrics are read two cycles after the last beat. The next
   // list's first beat overwrites them at the end of that cycle at the earliest, so one copy
   // is enough for lists four cycles apart.
@@ -279,10 +347,10 @@ module tgl_llr
         for (int j = 0; j < LABELS; j++) begin
           mprime_t offer;
           offer = beat_pick[v][i][j] ? beat_mprime[1] : beat_mprime[0];
-          if (tag_valid[5] && beat_has[v][i][j]
-              && (tag[5].first || !min_has[v][i][j] || offer < min_mprime[v][i][j])) begin
+          if (tag_valid[BEST_STAGE] && beat_has[v][i][j]
+              && (tag[BEST_STAGE].first || !min_has[v][i][j] || offer < min_mprime[v][i][j])) begin
             min_mprime[v][i][j] <= offer;
-            min_slot[v][i][j]   <= {tag[5].beat, beat_pick[v][i][j]};
+            min_slot[v][i][j]   <= {tag[BEST_STAGE].beat, beat_pick[v][i][j]};
           end
         end
       end
@@ -292,17 +360,17 @@ module tgl_llr
   always_ff @(posedge clk) begin
     if (datapath_reset) begin
       min_has <= '0;
-    end else if (tag_valid[5]) begin
-      if (tag[5].first) min_has <= beat_has;
+    end else if (tag_valid[BEST_STAGE]) begin
+      if (tag[BEST_STAGE].first) min_has <= beat_has;
       else min_has <= min_has | beat_has;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_valid[5]) begin
+    if (tag_valid[BEST_STAGE]) begin
       for (int c = 0; c < CANDS; c++) begin
         cand_scaled[{
-          tag[5].beat, 1'(c)
+          tag[BEST_STAGE].beat, 1'(c)
         }] <= (scaled_t'(partial_high[c]) <<< HALF_SC_W) + scaled_t'(partial_low[c]);
       end
     end
@@ -402,5 +470,106 @@ module tgl_llr
   assign rel.valid = res.valid && sb_line[PIPE_DEPTH-1].last_of_job;
   assign rel.bank  = sb_line[PIPE_DEPTH-1].bank;
   assign rel.slot  = sb_line[PIPE_DEPTH-1].slot;
+
+  // STORE
+  if (ITER_EN) begin : g_store
+    labels_t                                beat_labels   [CANDS];
+    logic                                   beat_valid    [CANDS];
+    mprime_t                                beat_best;
+    logic                                   beat_best_has;
+    labels_t                                list_labels   [MAX_K];
+    logic                                   list_valid    [MAX_K];
+    mprime_t                                list_mprime   [MAX_K];
+    logic    [LLR_SCALE_W-1:0]              list_scale;
+    mprime_t                                best;
+    logic                                   best_has;
+    logic                                   store_load;
+    logic                                   store_erasure;
+    logic    [    LAYER_W-1:0]              store_layers;
+    logic    [      MAX_K-1:0]              store_valid;
+    logic    [      MAX_K-1:0][LABEL_W-1:0] store_bits;
+    logic    [      MAX_K-1:0][DELTA_W-1:0] store_delta;
+    logic    [LLR_SCALE_W-1:0]              store_scale;
+
+    // Best m' of the beat and the list scale
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < CANDS; c++) begin
+        beat_labels[c] <= label_pipe[MPRIME_STAGE][c];
+        beat_valid[c]  <= cvalid_pipe[MPRIME_STAGE][c];
+      end
+      beat_best_has <= cvalid_pipe[MPRIME_STAGE][0] || cvalid_pipe[MPRIME_STAGE][1];
+      if (cvalid_pipe[MPRIME_STAGE][1] && (!cvalid_pipe[MPRIME_STAGE][0] || second_lower))
+        beat_best <= mprime[1];
+      else beat_best <= mprime[0];
+      if (tag_valid[MPRIME_STAGE] && tag[MPRIME_STAGE].beat == BEAT_W'(LIST_BEATS - 1)) begin
+        list_scale <= scale;
+      end
+    end
+
+    // Best m' of the list and the candidates by slot
+    always_ff @(posedge clk) begin
+      if (datapath_reset) begin
+        best_has <= 1'b0;
+      end else if (tag_valid[BEST_STAGE]) begin
+        best_has <= beat_best_has || (!tag[BEST_STAGE].first && best_has);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tag_valid[BEST_STAGE]) begin
+        if (beat_best_has && (tag[BEST_STAGE].first || !best_has || beat_best < best))
+          best <= beat_best;
+        for (int c = 0; c < CANDS; c++) begin
+          list_labels[{tag[BEST_STAGE].beat, 1'(c)}] <= beat_labels[c];
+          list_valid[{tag[BEST_STAGE].beat, 1'(c)}]  <= beat_valid[c];
+          list_mprime[{tag[BEST_STAGE].beat, 1'(c)}] <= beat_mprime[c];
+        end
+      end
+    end
+
+    // The fields are taken with the pair differences, because the next list overwrites the
+    // first slots one cycle later, and they are held until the beat leaves.
+    assign store_load    = valid_line[PIPE_DEPTH-3] && sb_line[PIPE_DEPTH-3].pass == PASS_STORE;
+    assign store_erasure = sb_line[PIPE_DEPTH-3].erasure;
+    assign store_layers  = sb_line[PIPE_DEPTH-3].layers;
+
+    always_ff @(posedge clk) begin
+      if (store_load) begin
+        for (int slot = 0; slot < MAX_K; slot++) begin
+          logic                     keep;
+          logic signed [MPRIME_W:0] delta;
+          keep  = list_valid[slot] && !store_erasure;
+          delta = (MPRIME_W + 1)'(list_mprime[slot]) - (MPRIME_W + 1)'(best);
+          store_valid[slot] <= keep;
+          if (!keep) store_delta[slot] <= '0;
+          else if (delta[MPRIME_W:DELTA_W] != '0) store_delta[slot] <= '1;
+          else store_delta[slot] <= delta[DELTA_W-1:0];
+          for (int k = 0; k < MAX_LAYERS; k++) begin
+            for (int b = 0; b < BITS; b++) begin
+              store_bits[slot][BITS*k+b] <= keep && LAYER_W'(k) < store_layers
+                  && list_labels[slot][2*k+b%2][b/2];
+            end
+          end
+        end
+        store_scale <= list_scale;
+      end
+    end
+
+    assign store.valid      = res.valid && sb_line[PIPE_DEPTH-1].pass == PASS_STORE;
+    assign store.sb         = res.sb;
+    assign store.perm       = perm_out;
+    assign store.scale      = store_scale;
+    assign store.cand_valid = store_valid;
+    assign store.bits       = store_bits;
+    assign store.delta      = store_delta;
+  end else begin : g_no_store
+    assign store.valid      = 1'b0;
+    assign store.sb         = '0;
+    assign store.perm       = '0;
+    assign store.scale      = '0;
+    assign store.cand_valid = '0;
+    assign store.bits       = '0;
+    assign store.delta      = '0;
+  end
 
 endmodule

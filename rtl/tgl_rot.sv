@@ -12,17 +12,18 @@ module tgl_rot
 
   // SIZES AND WIDTHS
   localparam int ENTRIES = 2;
-  localparam int ROWS = MAX_LAYERS;
-  localparam int PAIRS = ROWS / 2;
-  localparam int PAIR_W = $clog2(PAIRS);
+  localparam int ROWS = MAX_LEVELS;
   localparam int ROW_W = $clog2(ROWS);
-  localparam int DIMS_PER_PAIR = 4;
+  localparam int COLUMNS = 2 * MAX_PORTS;
+  localparam int ROWS_PER_GROUP = 4;
+  localparam int GROUPS = ROWS / ROWS_PER_GROUP;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int QUADS = COLUMNS / 4;  // groups of four products per row
   localparam int CWORD_W = 2 * DATA_W;
   localparam int PROD_W = 2 * DATA_W;
-  localparam int TERM_W = PROD_W + 1;
-  localparam int SUM8_W = TERM_W + 1;
-  localparam int SUM2_W = SUM8_W + 2;
-  localparam int ACC_W = TERM_W + $clog2(MAX_PORTS);
+  localparam int SUM4_W = PROD_W + 2;
+  localparam int SUM16_W = SUM4_W + 2;
+  localparam int ACC_W = SUM16_W + 1;
   localparam int GMOD_FRAC = 13;
   localparam int SCALED_W = ACC_W + GMOD_W + 1;
   localparam int SCALE_SHIFT = Q_FRAC + H_FRAC + GMOD_FRAC - CTR_FRAC;
@@ -30,6 +31,7 @@ module tgl_rot
   localparam int YHAT_SUM_W = TRIM_W + 1;
   localparam int CPROD_W = DATA_W + RECIP_W + 1;
   localparam int CROUND_W = CPROD_W - RECIP_FRAC;
+  localparam int BEAT_W = $clog2(ROT_BEATS);
   localparam int PIPE_DEPTH = 12;
 
   if (ROT_LAT != PIPE_DEPTH) begin : g_latency_error
@@ -38,12 +40,12 @@ module tgl_rot
 
   typedef logic signed [DATA_W-1:0] word_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic [MAX_PORTS-1:0][CWORD_W-1:0] qrow_t;
+  typedef logic [COLUMNS-1:0][DATA_W-1:0] qrow_t;
 
-  // Per-pair pipeline tag
+  // Per-group pipeline tag
   typedef struct packed {
-    logic [PAIR_W-1:0] pair;
-    logic              entry;
+    logic [GROUP_W-1:0] group;
+    logic               entry;
   } tag_t;
 
   logic datapath_reset;
@@ -63,68 +65,73 @@ module tgl_rot
   endfunction
 
   // CONSUMER CACHE
-  // Each entry is its own register file, because the products read two full rows a cycle.
-  qrow_t                               entry_even [ENTRIES];
-  qrow_t                               entry_odd  [ENTRIES];
-  logic  [MAX_LEVELS-1:0][ DATA_W-1:0] entry_disp [ENTRIES];
-  logic  [      ROWS-1:0][RECIP_W-1:0] entry_recip[ENTRIES];
-  logic  [    PAIR_W-1:0]              issue_pair;
+  // Each entry is its own register file, because the products read four full rows a cycle. The
+  // rows are a packed array so that synthesis keeps them in flops rather than a memory.
+  qrow_t [ROWS_PER_GROUP-1:0]              entry_rows  [ENTRIES];
+  logic  [    MAX_LEVELS-1:0][ DATA_W-1:0] entry_disp  [ENTRIES];
+  logic  [    MAX_LEVELS-1:0][RECIP_W-1:0] entry_recip [ENTRIES];
+  logic  [       GROUP_W-1:0]              issue_group;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_cache
-    qrow_t                               qrow  [ROWS];
-    logic  [MAX_LEVELS-1:0][ DATA_W-1:0] disp;
-    logic  [      ROWS-1:0][RECIP_W-1:0] recip;
+    qrow_t [ROWS-1:0] qrow;
+    logic [MAX_LEVELS-1:0][DATA_W-1:0] disp;
+    logic [MAX_LEVELS-1:0][RECIP_W-1:0] recip;
 
     always_ff @(posedge clk) begin
       if (rot_ld.valid && rot_ld.entry == 1'(e)) begin
-        if (rot_ld.beat < 4'(ROWS)) begin
-          qrow[rot_ld.beat[ROW_W-1:0]] <= rot_ld.data[MAX_PORTS*CWORD_W-1:0];
-        end else if (rot_ld.beat == 4'(ROT_BEATS - 1)) begin
-          disp  <= rot_ld.data[MAX_LEVELS*DATA_W-1:0];
-          recip <= rot_ld.data[MAX_LEVELS*DATA_W+:ROWS*RECIP_W];
+        if (rot_ld.beat < BEAT_W'(ROWS)) begin
+          qrow[rot_ld.beat[ROW_W-1:0]] <= rot_ld.data[COLUMNS*DATA_W-1:0];
+        end else if (rot_ld.beat == BEAT_W'(ROT_BEAT_RECIP)) begin
+          recip <= rot_ld.data[MAX_LEVELS*RECIP_W-1:0];
+        end else if (rot_ld.beat == BEAT_W'(ROT_BEAT_DISP)) begin
+          disp <= rot_ld.data[MAX_LEVELS*DATA_W-1:0];
         end
       end
     end
 
-    assign entry_even[e]  = qrow[{issue_pair, 1'b0}];
-    assign entry_odd[e]   = qrow[{issue_pair, 1'b1}];
+    for (genvar r = 0; r < ROWS_PER_GROUP; r++) begin : g_read
+      assign entry_rows[e][r] = qrow[{issue_group, 2'(r)}];
+    end
+
     assign entry_disp[e]  = disp;
     assign entry_recip[e] = recip;
   end
 
   // INPUT CAPTURE
-  logic [MAX_PORTS-1:0][CWORD_W-1:0] y_held;
-  logic                              entry_held;
-  logic [   GMOD_W-1:0]              gain_held;
+  // Real vector u, Re y_k at 2k and Im y_k at 2k+1, with unused ports zero.
+  logic [COLUMNS-1:0][DATA_W-1:0] u_held;
+  logic                           entry_held;
+  logic [ GMOD_W-1:0]             gain_held;
 
   always_ff @(posedge clk) begin
     if (re.valid) begin
       for (int k = 0; k < MAX_PORTS; k++) begin
-        y_held[k] <= (PORT_W'(k) < re.sb.ports) ? re.y[k] : '0;
+        u_held[2*k]   <= (PORT_W'(k) < re.sb.ports) ? re.y[k][DATA_W-1:0] : '0;
+        u_held[2*k+1] <= (PORT_W'(k) < re.sb.ports) ? re.y[k][CWORD_W-1:DATA_W] : '0;
       end
       entry_held <= re.sb.entry;
       gain_held  <= g_mod(re.sb.modulation);
     end
   end
 
-  // Pairs issue top rows first, one pair a cycle.
+  // Row groups issue top rows first, one group of four real rows a cycle.
   tag_t issue_tag;
   logic issue_valid;
 
   always_ff @(posedge clk) begin
     if (datapath_reset) begin
       issue_valid <= 1'b0;
-      issue_pair  <= '0;
+      issue_group <= '0;
     end else if (re.valid) begin
       issue_valid <= 1'b1;
-      issue_pair  <= PAIR_W'(PAIRS - 1);
+      issue_group <= GROUP_W'(GROUPS - 1);
     end else if (issue_valid) begin
-      issue_valid <= issue_pair != '0;
-      issue_pair  <= issue_pair - 1'b1;
+      issue_valid <= issue_group != '0;
+      issue_group <= issue_group - 1'b1;
     end
   end
 
-  assign issue_tag.pair  = issue_pair;
+  assign issue_tag.group = issue_group;
   assign issue_tag.entry = entry_held;
 
   // TAG PIPELINE
@@ -149,97 +156,87 @@ module tgl_rot
     for (int s = 2; s <= 4; s++) stage_gain[s] <= stage_gain[s-1];
   end
 
-  // STAGE 1: COMPLEX PRODUCTS
-  qrow_t issue_q[2];
-  assign issue_q[0] = entry_even[issue_tag.entry];
-  assign issue_q[1] = entry_odd[issue_tag.entry];
+  // STAGE 1: PRODUCTS
+  qrow_t [ROWS_PER_GROUP-1:0] issue_rows;
+  prod_t                      prod       [ROWS_PER_GROUP][COLUMNS];
 
-  prod_t prod_ii[2][MAX_PORTS];  // Re q * Re y
-  prod_t prod_qq[2][MAX_PORTS];  // Im q * Im y
-  prod_t prod_iq[2][MAX_PORTS];  // Re q * Im y
-  prod_t prod_qi[2][MAX_PORTS];  // Im q * Re y
+  assign issue_rows = entry_rows[issue_tag.entry];
 
   always_ff @(posedge clk) begin
-    for (int r = 0; r < 2; r++) begin
-      for (int k = 0; k < MAX_PORTS; k++) begin
-        prod_ii[r][k] <= word_t'(issue_q[r][k][DATA_W-1:0]) * word_t'(y_held[k][DATA_W-1:0]);
-        prod_qq[r][k] <= word_t'(issue_q[r][k][CWORD_W-1:DATA_W]) * word_t'(y_held[k][CWORD_W-1:DATA_W]);
-        prod_iq[r][k] <= word_t'(issue_q[r][k][DATA_W-1:0]) * word_t'(y_held[k][CWORD_W-1:DATA_W]);
-        prod_qi[r][k] <= word_t'(issue_q[r][k][CWORD_W-1:DATA_W]) * word_t'(y_held[k][DATA_W-1:0]);
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      for (int m = 0; m < COLUMNS; m++) begin
+        prod[r][m] <= word_t'(issue_rows[r][m]) * word_t'(u_held[m]);
       end
     end
   end
 
-  // STAGE 2: PORT PAIRS
-  // Index 2r is the I part and 2r+1 the Q part of row r of the pair.
-  logic signed [SUM8_W-1:0] sum8[DIMS_PER_PAIR][MAX_PORTS/2];
+  // STAGE 2: FOUR TO ONE
+  logic signed [SUM4_W-1:0] sum4[ROWS_PER_GROUP][QUADS];
 
   always_ff @(posedge clk) begin
-    for (int r = 0; r < 2; r++) begin
-      for (int k = 0; k < MAX_PORTS / 2; k++) begin
-        sum8[2*r][k] <= SUM8_W'(prod_ii[r][2*k]) - SUM8_W'(prod_qq[r][2*k])
-                      + SUM8_W'(prod_ii[r][2*k+1]) - SUM8_W'(prod_qq[r][2*k+1]);
-        sum8[2*r+1][k] <= SUM8_W'(prod_iq[r][2*k]) + SUM8_W'(prod_qi[r][2*k])
-                        + SUM8_W'(prod_iq[r][2*k+1]) + SUM8_W'(prod_qi[r][2*k+1]);
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      for (int q = 0; q < QUADS; q++) begin
+        sum4[r][q] <= SUM4_W'(prod[r][4*q]) + SUM4_W'(prod[r][4*q+1])
+                    + SUM4_W'(prod[r][4*q+2]) + SUM4_W'(prod[r][4*q+3]);
       end
     end
   end
 
   // STAGE 3: EIGHT TO TWO
-  logic signed [SUM2_W-1:0] sum2[DIMS_PER_PAIR][2];
+  logic signed [SUM16_W-1:0] sum16[ROWS_PER_GROUP][2];
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < DIMS_PER_PAIR; d++) begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       for (int h = 0; h < 2; h++) begin
-        sum2[d][h] <= SUM2_W'(sum8[d][4*h]) + SUM2_W'(sum8[d][4*h+1])
-                    + SUM2_W'(sum8[d][4*h+2]) + SUM2_W'(sum8[d][4*h+3]);
+        sum16[r][h] <= SUM16_W'(sum4[r][4*h]) + SUM16_W'(sum4[r][4*h+1])
+                     + SUM16_W'(sum4[r][4*h+2]) + SUM16_W'(sum4[r][4*h+3]);
       end
     end
   end
 
   // STAGE 4: ACCUMULATOR
-  logic signed [ACC_W-1:0] acc[DIMS_PER_PAIR];
+  logic signed [ACC_W-1:0] acc[ROWS_PER_GROUP];
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < DIMS_PER_PAIR; d++) begin
-      acc[d] <= ACC_W'(sum2[d][0]) + ACC_W'(sum2[d][1]);
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      acc[r] <= ACC_W'(sum16[r][0]) + ACC_W'(sum16[r][1]);
     end
   end
 
   // STAGE 5: CONSTELLATION GAIN
-  logic signed [SCALED_W-1:0] scaled[DIMS_PER_PAIR];
+  logic signed [SCALED_W-1:0] scaled[ROWS_PER_GROUP];
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < DIMS_PER_PAIR; d++) begin
-      scaled[d] <= SCALED_W'(acc[d]) * SCALED_W'(signed'({1'b0, stage_gain[4]}));
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      scaled[r] <= SCALED_W'(acc[r]) * SCALED_W'(signed'({1'b0, stage_gain[4]}));
     end
   end
 
   // STAGE 6: ROUNDING AND HALF DISPLACEMENT
   // The rounding bit enters the displacement add as a carry.
   logic  [MAX_LEVELS-1:0][DATA_W-1:0] disp_read;
-  word_t                              yhat      [DIMS_PER_PAIR];
+  word_t                              yhat      [ROWS_PER_GROUP];
 
   assign disp_read = entry_disp[stage_tag[5].entry];
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < DIMS_PER_PAIR; d++) begin
-      yhat[d] <= sat_yhat(YHAT_SUM_W'(signed'(scaled[d][SCALED_W-1:SCALE_SHIFT]))
-          + YHAT_SUM_W'(word_t'(disp_read[DIMS_PER_PAIR*stage_tag[5].pair+d]) >>> 1)
-          + YHAT_SUM_W'(signed'({1'b0, scaled[d][SCALE_SHIFT-1]})));
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      yhat[r] <= sat_yhat(YHAT_SUM_W'(signed'(scaled[r][SCALED_W-1:SCALE_SHIFT]))
+          + YHAT_SUM_W'(word_t'(disp_read[{stage_tag[5].group, 2'(r)}]) >>> 1)
+          + YHAT_SUM_W'(signed'({1'b0, scaled[r][SCALE_SHIFT-1]})));
     end
   end
 
   // STAGE 7: RECIPROCAL OF THE DIAGONAL
-  logic [ROWS-1:0][RECIP_W-1:0] recip_read;
-  logic signed [CPROD_W-1:0]    center_prod[DIMS_PER_PAIR];
+  logic        [MAX_LEVELS-1:0][RECIP_W-1:0] recip_read;
+  logic signed [   CPROD_W-1:0]              center_prod[ROWS_PER_GROUP];
 
   assign recip_read = entry_recip[stage_tag[6].entry];
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < DIMS_PER_PAIR; d++) begin
-      center_prod[d] <= CPROD_W'(yhat[d])
-          * CPROD_W'(signed'({1'b0, recip_read[2*stage_tag[6].pair+ROW_W'(d/2)]}));
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      center_prod[r] <= CPROD_W'(yhat[r])
+          * CPROD_W'(signed'({1'b0, recip_read[{stage_tag[6].group, 2'(r)}]}));
     end
   end
 
@@ -251,9 +248,9 @@ module tgl_rot
 
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
-      for (int d = 0; d < DIMS_PER_PAIR; d++) begin
-        center_held[DIMS_PER_PAIR*stage_tag[7].pair+d] <=
-            sat_center(CROUND_W'((center_prod[d] + center_bias) >>> RECIP_FRAC));
+      for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+        center_held[{stage_tag[7].group, 2'(r)}] <=
+            sat_center(CROUND_W'((center_prod[r] + center_bias) >>> RECIP_FRAC));
       end
     end
   end

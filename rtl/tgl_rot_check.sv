@@ -2,25 +2,27 @@
 module tgl_rot_check
   import tgl_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         dp_reset,
-    input logic         re_valid,
-    input re_sb_t       re_sb,
-    input logic         ld_valid,
-    input logic         ld_entry,
-    input logic   [3:0] ld_beat,
-    input logic         ctr_valid,
-    input re_sb_t       ctr_sb,
-    input logic         qrow_read,   // Q1^H rows read this cycle
-    input logic         qrow_entry,
-    input logic         disp_read,   // displacement read this cycle
-    input logic         disp_entry,
-    input logic         recip_read,  // reciprocals read this cycle
-    input logic         recip_entry
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           dp_reset,
+    input logic                           re_valid,
+    input re_sb_t                         re_sb,
+    input logic                           ld_valid,
+    input logic                           ld_entry,
+    input logic   [$clog2(ROT_BEATS)-1:0] ld_beat,
+    input logic                           ctr_valid,
+    input re_sb_t                         ctr_sb,
+    input logic   [                  1:0] issue_group,
+    input logic                           qrow_read,    // rows of Q read this cycle
+    input logic                           qrow_entry,
+    input logic                           disp_read,    // displacement read this cycle
+    input logic                           disp_entry,
+    input logic                           recip_read,   // reciprocals read this cycle
+    input logic                           recip_entry
 );
 
   localparam int ENTRIES = 2;
+  localparam int BEAT_W = $clog2(ROT_BEATS);
   localparam int WINDOW_W = $clog2(ROT_LAT + 1);
   localparam int GAP_W = $clog2(RE_CYCLES);
 
@@ -63,6 +65,14 @@ module tgl_rot_check
     ctr_valid |-> ctr_sb == sb_history[ROT_LAT-1])
   else $error("tgl_rot: sideband changed on its way through");
 
+  // ISSUE ORDER
+  // Rows 15 to 12 go first, so that the top levels are never the last to finish.
+  group_order :
+  assert property (@(posedge clk) disable iff (checker_reset)
+    re_valid |=> qrow_read && issue_group == '1 ##1 qrow_read && issue_group == 2'd2
+      ##1 qrow_read && issue_group == 2'd1 ##1 qrow_read && issue_group == '0)
+  else $error("tgl_rot: row groups out of order");
+
   // READ WINDOW
   // An RE at cycle t opens its entry for [t, t + ROT_LAT].
   logic [WINDOW_W-1:0] window[ENTRIES];
@@ -84,7 +94,7 @@ module tgl_rot_check
 
   qrow_in_window :
   assert property (@(posedge clk) disable iff (checker_reset) qrow_read |-> open_entry[qrow_entry])
-  else $error("tgl_rot: Q1^H read of entry %0d outside its window", qrow_entry);
+  else $error("tgl_rot: Q row read of entry %0d outside its window", qrow_entry);
 
   disp_in_window :
   assert property (@(posedge clk) disable iff (checker_reset) disp_read |-> open_entry[disp_entry])
@@ -109,7 +119,7 @@ module tgl_rot_check
         loaded[e] <= '0;
       end else if (re_valid && re_sb.first_of_run && re_sb.entry == 1'(e)) begin
         loaded[e] <= '0;
-      end else if (ld_valid && ld_entry == 1'(e) && ld_beat < 4'(ROT_BEATS)) begin
+      end else if (ld_valid && ld_entry == 1'(e) && ld_beat < BEAT_W'(ROT_BEATS)) begin
         loaded[e][ld_beat] <= 1'b1;
       end
     end
@@ -121,7 +131,7 @@ module tgl_rot_check
   else $error("tgl_rot: run starts on entry %0d before all its beats were loaded", re_sb.entry);
 
   load_beat_range :
-  assert property (@(posedge clk) disable iff (checker_reset) ld_valid |-> ld_beat < 4'(ROT_BEATS))
+  assert property (@(posedge clk) disable iff (checker_reset) ld_valid |-> ld_beat < BEAT_W'(ROT_BEATS))
   else $error("tgl_rot: load beat %0d out of range", ld_beat);
 
 endmodule
@@ -137,6 +147,7 @@ bind tgl_rot tgl_rot_check u_rot_check (
     .ld_beat    (rot_ld.beat),
     .ctr_valid  (ctr.valid),
     .ctr_sb     (ctr.sb),
+    .issue_group(issue_group),
     .qrow_read  (issue_valid),
     .qrow_entry (issue_tag.entry),
     .disp_read  (stage_valid[5]),

@@ -60,7 +60,7 @@ module tb_rot
     for (int beat = 0; beat < ROT_BEATS; beat++) begin
       ld_bus.valid <= 1'b1;
       ld_bus.entry <= entry;
-      ld_bus.beat  <= 4'(beat);
+      ld_bus.beat  <= 5'(beat);
       ld_bus.data  <= load_mem[run*ROT_BEATS+beat];
       @(posedge clk);
     end
