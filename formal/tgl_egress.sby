@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_ctl_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_job_if.sv tgl_evt_if.sv tgl_ram_sp.sv tgl_egress.sv tgl_egress_formal.sv --top tgl_egress_formal
+read_slang tgl_pkg.sv tgl_ctl_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_job_if.sv tgl_evt_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_egress.sv tgl_egress_formal.sv --top tgl_egress_formal
 prep -top tgl_egress_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -34,6 +34,7 @@ rtl/tgl_res_if.sv
 rtl/tgl_credit_if.sv
 rtl/tgl_job_if.sv
 rtl/tgl_evt_if.sv
+rtl/tgl_iter_res_if.sv
 rtl/tgl_ram_sp.sv
 rtl/tgl_egress.sv
 formal/tgl_egress_formal.sv

@@ -47,6 +47,7 @@ module tgl_egress_formal
   tgl_credit_if credit ();
   tgl_job_if    job ();
   tgl_evt_if    evt ();
+  tgl_iter_res_if rescored ();
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,11 +109,19 @@ module tgl_egress_formal
   logic                   m_llr_tlast;
   logic [    TUSER_W-1:0] m_llr_tuser;
 
+  // The harness has no iterative pass.
+  assign rescored.valid = 1'b0;
+  assign rescored.sb = '0;
+  assign rescored.perm = '0;
+  assign rescored.llr = '0;
+  assign rescored.job_error = 1'b0;
+
   tgl_egress u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctl         (ctl),
       .res         (res),
+      .rescored    (rescored),
       .credit      (credit),
       .job         (job),
       .evt         (evt),

@@ -79,6 +79,7 @@ module tgl_ingress_re_formal
   tgl_ctx_re_if ctx ();
   tgl_re_if     re ();
   tgl_credit_if credit ();
+  tgl_rsc_if    rsc ();
 
   logic              s_re_tready;
   logic              re_in;
@@ -94,6 +95,8 @@ module tgl_ingress_re_formal
   assign ctx.state = ctx_state;
   assign ctx.owner = ctx_owner;
   assign credit.give = credit_give;
+  assign rsc.ready = 1'b0;
+  assign rsc.done = 1'b0;
 
   tgl_ingress_re #(
       .FIFO_DEPTH(FIFO_DEPTH),
@@ -111,6 +114,7 @@ module tgl_ingress_re_formal
       .ctx        (ctx),
       .re         (re),
       .credit     (credit),
+      .rsc        (rsc),
       .re_in      (re_in),
       .early_last (early_last),
       .late_last  (late_last),

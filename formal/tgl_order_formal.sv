@@ -46,6 +46,8 @@ module tgl_order_formal
   tgl_credit_if credit ();
   tgl_ctl_if    ctl ();
   tgl_evt_if    evt ();
+  tgl_rsc_if    rsc ();
+  tgl_iter_res_if rescored ();
 
   logic              s_re_tready;
   logic              re_in;
@@ -66,6 +68,13 @@ module tgl_order_formal
   assign egress_job.valid = 1'b1;
   assign egress_job.slot = '0;
   assign egress_job.desc = '0;
+  assign rsc.ready = 1'b0;
+  assign rsc.done = 1'b0;
+  assign rescored.valid = 1'b0;
+  assign rescored.sb = '0;
+  assign rescored.perm = '0;
+  assign rescored.llr = '0;
+  assign rescored.job_error = 1'b0;
 
   tgl_ingress_re #(
       .FIFO_DEPTH(FIFO_DEPTH),
@@ -83,6 +92,7 @@ module tgl_order_formal
       .ctx        (ctx),
       .re         (re),
       .credit     (credit),
+      .rsc        (rsc),
       .re_in      (re_in),
       .early_last (early_last),
       .late_last  (late_last),
@@ -101,6 +111,7 @@ module tgl_order_formal
       .rst_n       (rst_n),
       .ctl         (ctl),
       .res         (res),
+      .rescored    (rescored),
       .credit      (credit),
       .job         (egress_job),
       .evt         (evt),

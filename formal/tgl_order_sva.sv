@@ -13,6 +13,7 @@ module tgl_order_sva
     input logic   res_valid,
     input re_sb_t res_sb,
 
+    input logic                   beat_rescore,  // rescored REs were never admitted
     input logic                   tvalid,
     input logic                   tready,
     input logic [AXIS_KEEP_W-1:0] tkeep,
@@ -68,7 +69,7 @@ module tgl_order_sva
   logic               handshake;
   logic               re_end;
 
-  assign handshake = tvalid && tready && tkeep != '0;
+  assign handshake = tvalid && tready && tkeep != '0 && !beat_rescore;
   assign head_end = !exp_two[rd_ptr] || second;
   assign re_end = handshake && head_end;
 
@@ -118,6 +119,7 @@ bind tgl_top tgl_order_sva u_order_sva (
     .re_sb    (re.sb),
     .res_valid(res.valid),
     .res_sb   (res.sb),
+    .beat_rescore(u_egress.beat_rescore),
     .tvalid   (m_llr_tvalid),
     .tready   (m_llr_tready),
     .tkeep    (m_llr_tkeep),

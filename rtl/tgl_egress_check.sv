@@ -11,7 +11,11 @@ module tgl_egress_check
     input logic res_valid,
     input logic give,
     input logic job_valid,
+    input logic [TAG_W-1:0] job_tag,
     input logic job_advance,
+    input logic beat_rescore,
+    input logic rescored_valid,
+    input logic rescored_ready,
     input logic re_out,
     input logic job_done,
 
@@ -100,7 +104,7 @@ module tgl_egress_check
   assert property (@(posedge clk) disable iff (reset) buffered <= COUNT_W'(RE_CREDITS))
   else $error("result buffer overflow");
 
-  assert property (@(posedge clk) disable iff (reset) give == re_out)
+  assert property (@(posedge clk) disable iff (reset) give == (re_out && !beat_rescore))
   else $error("credit and re_out disagree");
 
   // JOBS
@@ -110,8 +114,17 @@ module tgl_egress_check
   assert property (@(posedge clk) disable iff (reset) job_advance == job_done)
   else $error("job advance and job_done disagree");
 
-  assert property (@(posedge clk) disable iff (reset) job_done |-> give)
+  assert property (@(posedge clk) disable iff (reset) job_done |-> re_out)
   else $error("job done without its last RE");
+
+  // Beats leave in job order, so every beat with LLRs belongs to the job at the egress pointer.
+  assert property (@(posedge clk) disable iff (reset) tvalid && tkeep != '0 |-> job_valid &&
+      tuser[TAG_W-1:0] == job_tag)
+  else $error("m_llr beat of tag %0d while the oldest job has tag %0d", tuser[TAG_W-1:0], job_tag);
+
+  // RESCORED REs
+  assert property (@(posedge clk) disable iff (reset) rescored_ready |-> rescored_valid && !res_valid)
+  else $error("rescored RE taken in a cycle with a detection result or without a beat");
 
   // DRAIN
   assert property (@(posedge clk) disable iff (reset || was_reset)
@@ -129,27 +142,33 @@ module tgl_egress_check
   cover property (@(posedge clk) tvalid && tready && tlast);
   cover property (@(posedge clk) tvalid && tkeep == '0);
   cover property (@(posedge clk) outstanding == COUNT_W'(RE_CREDITS));
+  cover property (@(posedge clk) rescored_valid && rescored_ready);
+  cover property (@(posedge clk) rescored_valid && !rescored_ready);
 
 endmodule
 
 bind tgl_egress tgl_egress_check u_egress_check (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .dp_reset   (ctl.dp_reset),
-    .drain_req  (ctl.drain_req),
-    .drain_done (ctl.drain_done),
-    .res_valid  (res.valid),
-    .give       (credit.give),
-    .job_valid  (job.valid),
-    .job_advance(job.advance),
-    .re_out     (evt.re_out),
-    .job_done   (evt.job_done),
-    .tvalid     (m_llr_tvalid),
-    .tready     (m_llr_tready),
-    .tdata      (m_llr_tdata),
-    .tkeep      (m_llr_tkeep),
-    .tlast      (m_llr_tlast),
-    .tuser      (m_llr_tuser),
-    .write_ptr  (write_ptr),
-    .fetch_ptr  (fetch_ptr)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dp_reset      (ctl.dp_reset),
+    .drain_req     (ctl.drain_req),
+    .drain_done    (ctl.drain_done),
+    .res_valid     (res.valid),
+    .give          (credit.give),
+    .job_valid     (job.valid),
+    .job_tag       (job.desc.tag),
+    .beat_rescore  (beat_rescore),
+    .rescored_valid(rescored.valid),
+    .rescored_ready(rescored.ready),
+    .job_advance   (job.advance),
+    .re_out        (evt.re_out),
+    .job_done      (evt.job_done),
+    .tvalid        (m_llr_tvalid),
+    .tready        (m_llr_tready),
+    .tdata         (m_llr_tdata),
+    .tkeep         (m_llr_tkeep),
+    .tlast         (m_llr_tlast),
+    .tuser         (m_llr_tuser),
+    .write_ptr     (write_ptr),
+    .fetch_ptr     (fetch_ptr)
 );

@@ -2,7 +2,8 @@
 module tgl_ingress
   import tgl_pkg::*;
 #(
-    parameter int NUM_PRB_P = NUM_PRB  // PRBs per bank
+    parameter int NUM_PRB_P = NUM_PRB,  // PRBs per bank
+    parameter bit ITER_EN   = 1'b0
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -25,6 +26,8 @@ module tgl_ingress
            tgl_re_if.source                   re,
            tgl_mat_if.source                  mat,
            tgl_credit_if.ingress              credit,
+           tgl_rsc_if.source                  rsc,
+           tgl_apr_if.ingress                 apr,
            tgl_ctl_if.unit                    ctl,
            tgl_evt_if.ingress                 evt
 );
@@ -47,7 +50,8 @@ module tgl_ingress
   // waiting time to the RE latency.
   tgl_ingress_re #(
       .SEQ_W     (SEQ_W),
-      .FIFO_DEPTH(2)
+      .FIFO_DEPTH(2),
+      .ITER_EN   (ITER_EN)
   ) u_re (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -61,6 +65,7 @@ module tgl_ingress
       .ctx        (ctx_re),
       .re         (re),
       .credit     (credit),
+      .rsc        (rsc),
       .re_in      (re_in),
       .early_last (re_early_last),
       .late_last  (re_late_last),
@@ -91,11 +96,43 @@ module tgl_ingress
   );
 
   // A PRIORI PORT
-  // Without the iterative pass no rescore job exists, so s_apr never takes a beat, not even while flushing.
-  logic unused_apr;
+  logic apr_early_last;
+  logic apr_late_last;
+  logic apr_waiting;
 
-  assign s_apr_tready = 1'b0;
-  assign unused_apr   = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, ctl.drain_req};
+  if (ITER_EN) begin : g_apr
+    tgl_ingress_apr u_apr (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .dp_reset    (ctl.dp_reset),
+        .flush       (ctl.flush),
+        .drain_req   (ctl.drain_req),
+        .s_apr_tvalid(s_apr_tvalid),
+        .s_apr_tready(s_apr_tready),
+        .s_apr_tdata (s_apr_tdata),
+        .s_apr_tlast (s_apr_tlast),
+        .apr         (apr),
+        .early_last  (apr_early_last),
+        .late_last   (apr_late_last),
+        .waiting     (apr_waiting)
+    );
+  end else begin : g_no_apr
+    // Without the iterative pass no rescore job exists, so s_apr never takes a beat, not even while
+    // flushing.
+    logic unused_apr;
+
+    assign s_apr_tready = 1'b0;
+    assign apr_early_last = 1'b0;
+    assign apr_late_last = 1'b0;
+    assign apr_waiting = 1'b0;
+    assign apr.req_ready = 1'b0;
+    assign apr.rsp_valid = 1'b0;
+    assign apr.rsp_llr = '0;
+    assign apr.rsp_missing = 1'b0;
+    assign apr.rsp_error = 1'b0;
+    assign unused_apr = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, ctl.drain_req, apr.req_valid,
+                          apr.req_bytes, apr.req_last, apr.rsp_ready};
+  end
 
   // EVENTS
   logic  [SEQ_W-1:0] seq_gap;
@@ -104,7 +141,13 @@ module tgl_ingress
 
   assign seq_gap  = ch_seq - re_seq;
   assign ch_first = seq_gap[SEQ_W-1] || (seq_gap == '0);
-  assign waiting  = (ch_first && (ch_waiting != WAIT_NONE)) ? ch_waiting : re_waiting;
+  // Rescore jobs leave the RE side when handed over, so one that waits for a priori beats is older
+  // than the job the RE side holds.
+  always_comb begin
+    if (ch_first && (ch_waiting != WAIT_NONE)) waiting = ch_waiting;
+    else if (apr_waiting) waiting = WAIT_S_APR;
+    else waiting = re_waiting;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
@@ -120,7 +163,7 @@ module tgl_ingress
   assign evt.re_late_last = re_late_last;
   assign evt.ch_early_last = ch_early_last;
   assign evt.ch_late_last = ch_late_last;
-  assign evt.apr_early_last = 1'b0;
-  assign evt.apr_late_last = 1'b0;
+  assign evt.apr_early_last = apr_early_last;
+  assign evt.apr_late_last = apr_late_last;
 
 endmodule

@@ -4,7 +4,8 @@ module tgl_ingress_check
 #(
     parameter int NUM_PRB_P  = NUM_PRB,
     parameter int FIFO_DEPTH = 4,
-    parameter int RUN_DEPTH  = 4
+    parameter int RUN_DEPTH  = 4,
+    parameter bit ITER_EN    = 1'b0
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -22,6 +23,14 @@ module tgl_ingress_check
     input logic                                                  s_apr_tready,
     input logic       [                AXIS_W-1:0]               s_apr_tdata,
     input logic                                                  s_apr_tlast,
+    input logic                                                  drain_req,
+    input logic                                                  apr_req_valid,
+    input logic                                                  apr_req_ready,
+    input logic                                                  apr_rsp_valid,
+    input logic                                                  apr_rsp_ready,
+    input logic       [    MAX_LAYERS*8*APR_W+1:0]               apr_rsp,
+    input logic                                                  rsc_valid,
+    input logic                                                  rsc_ready,
     input logic                                                  re_valid,
     input re_sb_t                                                re_sb,
     input logic                                                  ctx_re_bank,
@@ -70,8 +79,30 @@ module tgl_ingress_check
   assert property (@(posedge clk) in_reset |-> !s_apr_tready)
   else $error("s_apr_tready high in reset");
 
-  assert property (@(posedge clk) !s_apr_tready)
+  assert property (@(posedge clk) ITER_EN || !s_apr_tready)
   else $error("s_apr_tready high in a build without the iterative pass");
+
+  // A PRIORI SIDE
+  assert property (@(posedge clk) disable iff (in_reset) drain_req && !flush |-> !s_apr_tready)
+  else $error("s_apr took a beat while draining");
+
+  assert property (@(posedge clk) disable iff (in_reset) ITER_EN && flush && !drain_req |-> s_apr_tready)
+  else $error("s_apr not flushed");
+
+  assert property (@(posedge clk) disable iff (in_reset) apr_req_valid |-> apr_req_ready)
+  else $error("a priori request refused, the read-ahead passed the request queue");
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      apr_rsp_valid && !apr_rsp_ready |=> apr_rsp_valid && $stable(
+      apr_rsp
+  ))
+  else $error("a priori response withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (in_reset) rsc_valid |-> rsc_ready)
+  else $error("rescore job handed over without room");
+
+  assert property (@(posedge clk) disable iff (in_reset) !ITER_EN |-> !rsc_valid && !apr_rsp_valid)
+  else $error("rescore activity in a build without the iterative pass");
 
   // SOURCE RULES
   // Beats are compared with === so that entries a source leaves unknown still count as held.
@@ -303,11 +334,14 @@ module tgl_ingress_check
   cover property (@(posedge clk) re_valid && re_sb.error && !re_sb.erasure);
   cover property (@(posedge clk) mat_valid && !mat_ready);
   cover property (@(posedge clk) ctx_ch_claim);
+  cover property (@(posedge clk) rsc_valid);
+  cover property (@(posedge clk) apr_rsp_valid && !apr_rsp_ready);
 
 endmodule
 
 bind tgl_ingress tgl_ingress_check #(
-    .NUM_PRB_P(NUM_PRB_P)
+    .NUM_PRB_P(NUM_PRB_P),
+    .ITER_EN  (ITER_EN)
 ) u_ingress_check (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -325,6 +359,14 @@ bind tgl_ingress tgl_ingress_check #(
     .s_apr_tready  (s_apr_tready),
     .s_apr_tdata   (s_apr_tdata),
     .s_apr_tlast   (s_apr_tlast),
+    .drain_req     (ctl.drain_req),
+    .apr_req_valid (apr.req_valid),
+    .apr_req_ready (apr.req_ready),
+    .apr_rsp_valid (apr.rsp_valid),
+    .apr_rsp_ready (apr.rsp_ready),
+    .apr_rsp       ({apr.rsp_llr, apr.rsp_missing, apr.rsp_error}),
+    .rsc_valid     (rsc.valid),
+    .rsc_ready     (rsc.ready),
     .re_valid      (re.valid),
     .re_sb         (re.sb),
     .ctx_re_bank   (ctx_re.bank),

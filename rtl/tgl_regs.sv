@@ -68,7 +68,6 @@ module tgl_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int ERROR_BITS = 12;
   localparam int EVENT_BITS = 1;
-  localparam logic [CAP_W-1:0] DEFAULT_SWAP_CAP = 8'd16;
 
   // ERROR BIT POSITIONS
   localparam int ERR_DESC_INVALID = 0;

@@ -1,0 +1,356 @@
+// Iterative pass: candidate window, rescore job reads and the rescoring of each RE.
+module tgl_iter
+  import tgl_pkg::*;
+#(
+    parameter int RSC_JOBS = 4,  // rescore jobs handed over and not yet read to the end
+    parameter int ENTRY_DEPTH = 4,  // window entries read ahead of their a priori LLRs
+    parameter int OUT_DEPTH = 12  // rescored REs in the pipeline and the output queue
+) (
+    input logic clk,
+    input logic rst_n,
+
+    tgl_ctl_if.unit        ctl,
+    tgl_store_if.sink      store,
+    tgl_rsc_if.sink        rsc,
+    tgl_apr_if.iter        apr,
+    tgl_iter_res_if.source res
+);
+
+  localparam int JOB_PTR_W = $clog2(RSC_JOBS);
+  localparam int JOB_CNT_W = JOB_PTR_W + 1;
+  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
+  localparam int ENTRY_CNT_W = ENTRY_PTR_W + 1;
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int STORE_COUNT_W = $clog2(JOB_DEPTH * WINDOW_RES) + 1;
+  localparam int BYTES_W = $clog2(MAX_LAYERS * 8 + 1);
+
+  typedef struct packed {
+    logic [MAX_K-1:0]              cand_valid;
+    logic [MAX_K-1:0][LABEL_W-1:0] bits;
+    logic [MAX_K-1:0][DELTA_W-1:0] delta;
+    logic [LLR_SCALE_W-1:0]        scale;
+    logic [PERM_W-1:0]             perm;
+    logic [LAYER_W-1:0]            layers;
+    mod_e                          modulation;
+    logic [K_W-1:0]                k;
+    logic                          erasure;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;
+    logic [TAG_W-1:0]         tag;
+    logic [WIN_W-1:0]         win_base;
+    logic [WIN_W:0]           count;
+    logic [STORE_COUNT_W-1:0] store_mark;
+  } job_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    logic [TAG_W-1:0]    tag;
+    logic [RE_IDX_W-1:0] re_index;
+    logic [WIN_W-1:0]    win_addr;
+    logic                last_of_job;
+  } read_meta_t;
+
+  typedef struct packed {
+    re_sb_t            sb;
+    logic [PERM_W-1:0] perm;
+    logic              job_error;
+  } side_t;
+
+  if ((RSC_JOBS & (RSC_JOBS - 1)) != 0 || (ENTRY_DEPTH & (ENTRY_DEPTH - 1)) != 0) begin : g_depth_check
+    $error("RSC_JOBS and ENTRY_DEPTH must be powers of two");
+  end
+
+  logic reset;
+
+  assign reset = !rst_n || ctl.dp_reset;
+
+  // STORE WRITES
+  // Store beats are registered and always win the window port. They come at most once per RE slot,
+  // so the reads keep at least three of every four cycles.
+  logic                       write_valid;
+  logic   [        WIN_W-1:0] write_addr;
+  entry_t                     write_entry;
+  logic   [STORE_COUNT_W-1:0] store_written;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      write_valid   <= 1'b0;
+      store_written <= '0;
+    end else begin
+      write_valid <= store.valid && (store.sb.pass == PASS_STORE);
+      if (write_valid) store_written <= store_written + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store.valid) begin
+      write_addr <= store.sb.win_addr;
+      write_entry <= '{
+          cand_valid: store.cand_valid,
+          bits: store.bits,
+          delta: store.delta,
+          scale: store.scale,
+          perm: store.perm,
+          layers: store.sb.layers,
+          modulation: store.sb.modulation,
+          k: store.sb.k,
+          erasure: store.sb.erasure
+      };
+    end
+  end
+
+  // RESCORE JOBS
+  job_t                 jobs      [RSC_JOBS];
+  logic [JOB_PTR_W-1:0] job_wr;
+  logic [JOB_PTR_W-1:0] job_rd;
+  logic [JOB_CNT_W-1:0] job_count;
+  logic                 job_push;
+  logic                 job_pop;
+  job_t                 head_job;
+
+  assign rsc.ready = job_count != JOB_CNT_W'(RSC_JOBS);
+  assign job_push  = rsc.valid && rsc.ready;
+  assign head_job  = jobs[job_rd];
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      job_wr <= '0;
+      job_rd <= '0;
+      job_count <= '0;
+    end else begin
+      if (job_push) job_wr <= job_wr + 1'b1;
+      if (job_pop) job_rd <= job_rd + 1'b1;
+      job_count <= job_count + JOB_CNT_W'(job_push) - JOB_CNT_W'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      jobs[job_wr] <= '{
+          slot: rsc.slot,
+          tag: rsc.tag,
+          win_base: rsc.win_base,
+          count: rsc.count,
+          store_mark: rsc.store_mark
+      };
+    end
+  end
+
+  // READER
+  // The head job reads once every store RE listed before it has been written. The check is
+  // registered and cleared with each pop, so it always belongs to the current head.
+  logic       [STORE_COUNT_W-1:0] store_lead;
+  logic                           order_ok;
+  logic       [          WIN_W:0] read_index;
+  logic       [        WIN_W-1:0] read_addr;
+  logic                           read_last;
+  logic                           read_go;
+  logic                           read_q;
+  read_meta_t                     read_meta;
+  logic       [  ENTRY_CNT_W-1:0] entry_used;  // reads issued and not yet rescored
+  logic                           issue;
+
+  assign store_lead = store_written - head_job.store_mark;
+  assign read_addr = head_job.win_base + read_index[WIN_W-1:0];
+  assign read_last = (read_index + 1'b1) == head_job.count;
+  assign read_go = order_ok && !write_valid && (entry_used != ENTRY_CNT_W'(ENTRY_DEPTH));
+  assign job_pop = read_go && read_last;
+  assign rsc.done = job_pop;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      order_ok <= 1'b0;
+      read_index <= '0;
+      read_q <= 1'b0;
+      entry_used <= '0;
+    end else begin
+      order_ok <= (job_count != '0) && !job_pop && !store_lead[STORE_COUNT_W-1];
+      if (read_go) read_index <= read_last ? '0 : read_index + 1'b1;
+      read_q <= read_go;
+      entry_used <= entry_used + ENTRY_CNT_W'(read_go) - ENTRY_CNT_W'(issue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_go) begin
+      read_meta <= '{
+          slot: head_job.slot,
+          tag: head_job.tag,
+          re_index: RE_IDX_W'(read_index),
+          win_addr: read_addr,
+          last_of_job: read_last
+      };
+    end
+  end
+
+  // WINDOW
+  logic   [ENTRY_W-1:0] window_rdata;
+  entry_t               read_entry;
+
+  tgl_ram_sp #(
+      .DEPTH(WINDOW_RES),
+      .WIDTH(ENTRY_W)
+  ) u_window (
+      .clk  (clk),
+      .en   (write_valid || read_go),
+      .we   (write_valid),
+      .addr (write_valid ? write_addr : read_addr),
+      .wdata(write_entry),
+      .rdata(window_rdata)
+  );
+
+  assign read_entry = window_rdata;
+
+  // ENTRY QUEUE AND A PRIORI REQUESTS
+  entry_t                       entry_q     [ENTRY_DEPTH];
+  read_meta_t                   entry_meta_q[ENTRY_DEPTH];
+  logic       [ENTRY_PTR_W-1:0] entry_wr;
+  logic       [ENTRY_PTR_W-1:0] entry_rd;
+  logic       [ENTRY_CNT_W-1:0] entry_count;
+  logic                         entry_valid;
+  entry_t                       entry_head;
+  read_meta_t                   meta_head;
+  logic       [    BYTES_W-1:0] read_bytes;
+
+  always_comb begin
+    case (read_entry.modulation)
+      MOD_QPSK: read_bytes = BYTES_W'(read_entry.layers) << 1;
+      MOD_QAM16: read_bytes = BYTES_W'(read_entry.layers) << 2;
+      MOD_QAM64:
+      read_bytes = (BYTES_W'(read_entry.layers) << 2) + (BYTES_W'(read_entry.layers) << 1);
+      default: read_bytes = BYTES_W'(read_entry.layers) << 3;
+    endcase
+  end
+
+  assign apr.req_valid = read_q;
+  assign apr.req_bytes = read_bytes;
+  assign apr.req_last  = read_meta.last_of_job;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      entry_wr <= '0;
+      entry_rd <= '0;
+      entry_count <= '0;
+    end else begin
+      if (read_q) entry_wr <= entry_wr + 1'b1;
+      if (issue) entry_rd <= entry_rd + 1'b1;
+      entry_count <= entry_count + ENTRY_CNT_W'(read_q) - ENTRY_CNT_W'(issue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      entry_q[entry_wr] <= read_entry;
+      entry_meta_q[entry_wr] <= read_meta;
+    end
+  end
+
+  assign entry_valid = entry_count != '0;
+  assign entry_head  = entry_q[entry_rd];
+  assign meta_head   = entry_meta_q[entry_rd];
+
+  // ISSUE
+  logic  [OUT_CNT_W-1:0] out_used;  // REs in the rescore pipeline and the output queue
+  logic                  out_pop;
+  side_t                 issue_side;
+  logic                  issue_erased;
+
+  assign issue = entry_valid && apr.rsp_valid && (out_used != OUT_CNT_W'(OUT_DEPTH));
+  assign apr.rsp_ready = issue;
+  assign issue_erased = entry_head.erasure || apr.rsp_missing;
+
+  always_comb begin
+    issue_side.perm = entry_head.perm;
+    issue_side.job_error = apr.rsp_error;
+    issue_side.sb = '{
+        slot: meta_head.slot,
+        tag: meta_head.tag,
+        re_index: meta_head.re_index,
+        bank: 1'b0,
+        prb: '0,
+        entry: 1'b0,
+        lane: 1'b0,
+        first_of_run: 1'b0,
+        last_of_job: meta_head.last_of_job,
+        erasure: issue_erased,
+        error: 1'b0,
+        layers: entry_head.layers,
+        ports: '0,
+        modulation: entry_head.modulation,
+        k: entry_head.k,
+        pass: PASS_RESCORE,
+        win_addr: meta_head.win_addr
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) out_used <= '0;
+    else out_used <= out_used + OUT_CNT_W'(issue) - OUT_CNT_W'(out_pop);
+  end
+
+  // RESCORING
+  logic                                   done_valid;
+  logic  [MAX_LAYERS-1:0][7:0][LLR_W-1:0] done_llr;
+  side_t                                  done_side;
+
+  tgl_iter_rescore #(
+      .SIDE_W($bits(side_t))
+  ) u_rescore (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_reset     (ctl.dp_reset),
+      .in_valid     (issue),
+      .in_cand_valid(entry_head.cand_valid),
+      .in_bits      (entry_head.bits),
+      .in_delta     (entry_head.delta),
+      .in_scale     (entry_head.scale),
+      .in_perm      (entry_head.perm),
+      .in_layers    (entry_head.layers),
+      .in_modulation(entry_head.modulation),
+      .in_apr       (apr.rsp_llr),
+      .in_erased    (issue_erased),
+      .in_side      (issue_side),
+      .out_valid    (done_valid),
+      .out_llr      (done_llr),
+      .out_side     (done_side)
+  );
+
+  // OUTPUT QUEUE
+  side_t                                  out_side_q[OUT_DEPTH];
+  logic  [MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q [OUT_DEPTH];
+  logic  [ OUT_PTR_W-1:0]                 out_wr;
+  logic  [ OUT_PTR_W-1:0]                 out_rd;
+  logic  [ OUT_CNT_W-1:0]                 out_count;
+
+  assign out_pop = res.valid && res.ready;
+  assign res.valid = out_count != '0;
+  assign res.sb = out_side_q[out_rd].sb;
+  assign res.perm = out_side_q[out_rd].perm;
+  assign res.llr = out_llr_q[out_rd];
+  assign res.job_error = out_side_q[out_rd].job_error;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      out_wr <= '0;
+      out_rd <= '0;
+      out_count <= '0;
+    end else begin
+      if (done_valid) out_wr <= (out_wr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_wr + 1'b1;
+      if (out_pop) out_rd <= (out_rd == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_rd + 1'b1;
+      out_count <= out_count + OUT_CNT_W'(done_valid) - OUT_CNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      out_side_q[out_wr] <= done_side;
+      out_llr_q[out_wr]  <= done_llr;
+    end
+  end
+
+endmodule
