@@ -24,6 +24,7 @@ rtl/tgl_ram_sp.sv
 rtl/tgl_job_table.sv
 rtl/tgl_regs.sv
 rtl/tgl_cordic_stage.sv
+rtl/tgl_cordic_chain.sv
 rtl/tgl_gain_comp.sv
 rtl/tgl_nr_recip.sv
 rtl/tgl_isqrt.sv
@@ -34,6 +35,12 @@ rtl/tgl_ingress.sv
 rtl/tgl_qrd_boundary.sv
 rtl/tgl_qrd_unit.sv
 rtl/tgl_qrd.sv
+rtl/tgl_lll_pkg.sv
+rtl/tgl_invsqrt.sv
+rtl/tgl_lll_qrot.sv
+rtl/tgl_lll_loop.sv
+rtl/tgl_lll_final.sv
+rtl/tgl_lll_engine.sv
 rtl/tgl_lll.sv
 rtl/tgl_bounds.sv
 rtl/tgl_prep_pass.sv
@@ -47,6 +54,13 @@ rtl/tgl_kbest_child.sv
 rtl/tgl_kbest_cache.sv
 rtl/tgl_kbest_stage.sv
 rtl/tgl_kbest.sv
+rtl/tgl_llr_back.sv
 rtl/tgl_llr.sv
+rtl/tgl_rsc_if.sv
+rtl/tgl_apr_if.sv
+rtl/tgl_iter_res_if.sv
+rtl/tgl_ingress_apr.sv
+rtl/tgl_iter_rescore.sv
+rtl/tgl_iter.sv
 rtl/tgl_egress.sv
 rtl/tgl_top.sv

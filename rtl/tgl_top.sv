@@ -60,11 +60,6 @@ module tgl_top
   output logic                  irq
 );
 
-  // BUILD OPTIONS
-  if (ITER_EN) begin : g_iter_missing
-    $error("tgl_top: ITER_EN = 1 needs tgl_iter");
-  end
-
   localparam int JOB_CLIENTS = 3;
   localparam int CLIENT_CH = 0;
   localparam int CLIENT_RE = 1;
@@ -90,6 +85,9 @@ module tgl_top
   tgl_store_if  store ();
   tgl_rel_if    rel ();
   tgl_credit_if credit ();
+  tgl_rsc_if    rsc ();
+  tgl_apr_if    apr ();
+  tgl_iter_res_if rescored ();
 
   // REGISTERS AND JOB TABLE
   tgl_regs #(
@@ -127,7 +125,8 @@ module tgl_top
 
   // INGRESS
   tgl_ingress #(
-    .NUM_PRB_P(NUM_PRB_P)
+    .NUM_PRB_P(NUM_PRB_P),
+    .ITER_EN  (ITER_EN)
   ) u_ingress (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -150,6 +149,8 @@ module tgl_top
     .ctx_re      (ctx_re),
     .re          (re),
     .credit      (credit),
+    .rsc         (rsc),
+    .apr         (apr),
     .ctl         (ctl),
     .evt         (evt)
   );
@@ -245,12 +246,45 @@ module tgl_top
     .store (store)
   );
 
+  // ITERATIVE PASS
+  if (ITER_EN) begin : g_iter
+    tgl_iter u_iter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .store(store),
+      .rsc  (rsc),
+      .apr  (apr),
+      .res  (rescored)
+    );
+  end else begin : g_no_iter
+    logic unused_iter;
+
+    assign rsc.ready = 1'b0;
+    assign rsc.done = 1'b0;
+    assign apr.req_valid = 1'b0;
+    assign apr.req_bytes = '0;
+    assign apr.req_last = 1'b0;
+    assign apr.rsp_ready = 1'b0;
+    assign rescored.valid = 1'b0;
+    assign rescored.sb = '0;
+    assign rescored.perm = '0;
+    assign rescored.llr = '0;
+    assign rescored.job_error = 1'b0;
+    assign unused_iter = ^{store.valid, store.sb, store.perm, store.scale, store.cand_valid, store.bits,
+                           store.delta};
+  end
+
   // EGRESS
-  tgl_egress u_egress (
+  tgl_egress #(
+    .ITER_EN    (ITER_EN),
+    .JOB_DEPTH_P(JOB_DEPTH_P)
+  ) u_egress (
     .clk         (clk),
     .rst_n       (rst_n),
     .ctl         (ctl),
     .res         (res),
+    .rescored    (rescored),
     .credit      (credit),
     .job         (job[CLIENT_EGRESS]),
     .evt         (evt),
