@@ -19,16 +19,21 @@ UNITS = [
     ("regs", ["rtl/tgl_regs.sv", "rtl/tgl_job_table.sv"], "unit_regs"),
     ("ingress", ["rtl/tgl_ingress.sv", "rtl/tgl_ingress_re.sv", "rtl/tgl_ingress_ch.sv", "rtl/tgl_sort8.sv"],
      "top_random_mixed_a"),
-    ("qrd", ["rtl/tgl_qrd.sv", "rtl/tgl_qrd_boundary.sv", "rtl/tgl_qrd_unit.sv", "rtl/tgl_cordic_stage.sv",
+    ("qrd", ["rtl/tgl_qrd.sv", "rtl/tgl_qrd_boundary.sv", "rtl/tgl_qrd_unit.sv", "rtl/tgl_cordic_chain.sv",
+             "rtl/tgl_cordic_stage.sv",
              "rtl/tgl_gain_comp.sv", "rtl/tgl_nr_recip.sv", "rtl/tgl_isqrt.sv"], "unit_qrd"),
     ("ctx", ["rtl/tgl_ctx.sv", "rtl/tgl_ctx_sched.sv", "rtl/tgl_ctx_state.sv", "rtl/tgl_ctx_write.sv"],
      "top_bank_reuse_short"),
     ("rot", ["rtl/tgl_rot.sv"], "unit_rotllr"),
     ("kbest", ["rtl/tgl_kbest.sv", "rtl/tgl_kbest_stage.sv", "rtl/tgl_kbest_child.sv", "rtl/tgl_kbest_enum.sv",
                "rtl/tgl_kbest_cache.sv"], "unit_kbest"),
-    ("llr", ["rtl/tgl_llr.sv"], "unit_rotllr"),
+    ("llr", ["rtl/tgl_llr.sv", "rtl/tgl_llr_back.sv"], "unit_rotllr"),
     ("egress", ["rtl/tgl_egress.sv"], "top_random_mixed_a"),
     ("ram", ["rtl/tgl_ram_sp.sv"], "unit_ram"),
+    ("lll", ["rtl/tgl_lll.sv", "rtl/tgl_lll_engine.sv", "rtl/tgl_lll_loop.sv", "rtl/tgl_lll_final.sv",
+             "rtl/tgl_lll_qrot.sv", "rtl/tgl_invsqrt.sv"], "unit_lll"),
+    ("bounds", ["rtl/tgl_bounds.sv"], "top_lll_corner"),
+    ("iter", ["rtl/tgl_iter.sv", "rtl/tgl_iter_rescore.sv", "rtl/tgl_ingress_apr.sv"], "top_iter_store_rescore"),
 ]
 
 # FIXED OPERATOR LIST
@@ -150,13 +155,58 @@ def pick(options, seed, entry):
     return options[int.from_bytes(digest[:4], "big") % len(options)]
 
 
+def reanchor(table, retired):
+    # A row whose text now sits on exactly one other line of its file follows it there. A row whose text is
+    # gone, or sits on several lines, leaves the table for the retired list with its reason.
+    lines = table.read_text().splitlines()
+    columns = None
+    kept, moved, gone = [], [], []
+    for line in lines:
+        if not line or line.startswith("#"):
+            kept.append(line)
+            continue
+        fields = line.split("\t")
+        if columns is None:
+            columns = fields
+            kept.append(line)
+            continue
+        row = dict(zip(columns, fields))
+        text = Path(row["file"]).read_text().splitlines() if Path(row["file"]).exists() else []
+        index = int(row["line"]) - 1
+        if index < len(text) and code_of(text[index]).strip() == row["old"]:
+            kept.append(line)
+            continue
+        hits = [number for number, source in enumerate(text, start=1) if code_of(source).strip() == row["old"]]
+        if len(hits) == 1:
+            row["line"] = str(hits[0])
+            kept.append("\t".join(row[name] for name in columns))
+            moved.append(row["id"])
+        else:
+            reason = "line gone" if not hits else f"text on {len(hits)} lines"
+            gone.append(line + "\t" + reason)
+    table.write_text("\n".join(kept) + "\n")
+    if gone:
+        old = retired.read_text().splitlines() if retired.exists() else [
+            "# Rows that left the mutant table because their line was rewritten. They are not run.",
+            "\t".join(columns + ["reason"])]
+        retired.write_text("\n".join(old + gone) + "\n")
+    print(f"{len(moved)} rows moved ({' '.join(moved)}), {len(gone)} retired")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="tangelo-mimo-1")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--units", default="", help="comma-separated unit names to draw from, all when empty")
+    parser.add_argument("--reanchor", action="store_true",
+                        help="move rows whose line moved, and retire rows whose line is gone")
+    parser.add_argument("--retired", default="dv/mutants/retired.tsv")
     args = parser.parse_args()
+    if args.reanchor:
+        return reanchor(Path(args.table), Path(args.retired))
 
     table = Path(args.table)
     header = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ and run against its test, "
@@ -168,7 +218,10 @@ def main():
 
     test_of = {}
     files = []
-    for _, unit_files, test in UNITS:
+    wanted = {name for name in args.units.split(",") if name}
+    for unit, unit_files, test in UNITS:
+        if wanted and unit not in wanted:
+            continue
         for path in unit_files:
             files.append(path)
             test_of[path] = test
