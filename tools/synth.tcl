@@ -1,4 +1,4 @@
-set options [dict create -params {} -dont_use {} -threads 1]
+set options [dict create -params {} -dont_use {} -threads 1 -derate 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -40,6 +40,10 @@ read_rtl -top $top {*}$parameters $sources
 set_design_rules -same_polarity
 link_design $top
 read_sdc [dict get $options -sdc]
+
+# The derate lengthens every register-to-register path of the layout estimate, so a met clock keeps that
+# share of the period in hand.
+set_layout_estimate -figures [list derate [dict get $options -derate]]
 synthesize
 
 # RESULTS
