@@ -17,12 +17,15 @@ BUILD_DIR ?= build
 MACRO_MODELS = $(or $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_LIST)),$(error no macro models in $(MACRO_LIST)))
 
 # BUILDS
-BUILDS ?= base
+BUILDS ?= full nolr noiter
 BUILD_PARAMS_full := LR_EN=1 ITER_EN=1
 BUILD_PARAMS_nolr := LR_EN=0 ITER_EN=1
 BUILD_PARAMS_noiter := LR_EN=1 ITER_EN=0
 BUILD_PARAMS_base := LR_EN=0 ITER_EN=0
+BUILD_NAMES := full nolr noiter base
 build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_$(1)))
+# $(call build_param,BUILD,NAME)
+build_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(call build_params,$(1))))
 
 # TESTS
 UNIT_TESTS ?= ram regs rotllr qrd kbest
@@ -36,6 +39,7 @@ SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
 include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
 include dv/unit/kbest/unit.mk
+include dv/unit/lll/unit.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
 
@@ -88,6 +92,10 @@ elab-%:
 	@echo "elab $*: clean"
 
 # SYNTHESIS
+# Sign-off: the layout estimate meets the clock with every register-to-register path lengthened by
+# SYNTH_MARGIN (5 % of the period, 136 ps). The slack under ideal clocks before repair is reported only.
+SYNTH_MARGIN ?= 0.05
+
 synth: $(BUILDS:%=synth-%)
 	@[ -n "$(strip $(BUILDS))" ] || { echo "synth: BUILDS is empty"; exit 1; }
 
@@ -95,16 +103,19 @@ synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	@rm -f $(BUILD_DIR)/synth/$*/record.json
 	@echo "synth $*: $(call build_params,$*)"
-	@$(call synth_run,$(BUILD_DIR)/synth/$*/record.json,$(TOP),$(call build_params,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE_CELLS),$(BUILD_DIR)/synth/$*) \
+	@$(call synth_run,$(BUILD_DIR)/synth/$*/record.json,$(TOP),$(call build_params,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE_CELLS),$(BUILD_DIR)/synth/$*,$(SYNTH_MARGIN)) \
 	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { cat $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
 	@grep -Eq '$(SYNTH_PASS)' $(BUILD_DIR)/synth/$*/record.json || { cat $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
 	@test -s $(BUILD_DIR)/synth/$*/$(TOP).v || { echo "synth $*: no netlist"; exit 1; }
 	@for pattern in $(SYNTH_EXPECTED); do \
 	  grep -Eq "$$pattern" $(BUILD_DIR)/synth/$*/results.rpt || { echo "synth $*: results.rpt lacks $$pattern"; exit 1; }; \
 	done
-	@grep -E '^(cells|area|worst slack|total negative slack) ' $(BUILD_DIR)/synth/$*/results.rpt | sed 's/^/synth $*: /'
+	@{ grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(BUILD_DIR)/synth/$*/results.rpt; \
+	  awk -v names=" $(basename $(notdir $(MACRO_MODELS))) " 'NF == 3 && index(names, " " $$3 " ") { count += $$1; area += $$2 } \
+	    END { printf "macros %d\nmacro area %.3f\n", count, area }' $(BUILD_DIR)/synth/$*/area.rpt; } \
+	  > $(BUILD_DIR)/synth/$*/summary.txt
+	@sed 's/^/synth $*: /' $(BUILD_DIR)/synth/$*/summary.txt
 	@grep -Eq '$(SYNTH_TIMING_MET)' $(BUILD_DIR)/synth/$*/synth.log || { echo "synth $*: clock missed, see timing.rpt"; exit 1; }
-	@! grep -Eq '^worst slack -' $(BUILD_DIR)/synth/$*/results.rpt || { echo "synth $*: negative slack, see timing.rpt"; exit 1; }
 
 # TESTS
 # Lint, elab and every test leave $(RESULTS_DIR)/NAME.pass or NAME.fail, and test fails unless all of TESTS passed.
@@ -118,7 +129,12 @@ test: $(TESTS:%=run-%)
 
 # The bit-true model has its own tests, and the accuracy run compares it with the double-precision model.
 run-model:
-	@$(call run_script,model,cd dv/model && python3 -m pytest -q tests)
+	@$(call run_script,model,cd dv/model && python3 -m pytest -q -m "not long" tests)
+
+# The long set adds thousands of reduction channels, cap 255 sweeps and every case in the base build.
+.PHONY: model-full
+model-full:
+	cd dv/model && python3 -m pytest -q tests
 
 run-accuracy:
 	@$(call run_script,accuracy,cd dv/model && python3 accuracy.py --mode quick)
@@ -158,9 +174,7 @@ build/unit_vectors/rotllr/count.hex: dv/unit/rotllr/rotllr_vectors.py $(wildcard
 	@mkdir -p build/unit_vectors/rotllr
 	@PYTHONPATH=dv/model python3 dv/unit/rotllr/rotllr_vectors.py --seed 1 --runs 48 --out build/unit_vectors/rotllr
 
-# A top-level test NAME runs the shared testbench with +test=NAME.
-run-top_%:
-	@$(call run_test,top_$*,$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_random_init,$(SEED)) +case_dir=$(TB_CASE_OUT) +test=$*)
+# A top-level test run-top_BUILD_NAME runs the shared testbench with +test=NAME on that build (see dv/tb/tb.mk).
 
 # $(call run_test,NAME,TB_TOP,SOURCES)
 define run_test
@@ -169,7 +183,7 @@ rm -f $(RESULTS_DIR)/$(1).pass $(RESULTS_DIR)/$(1).fail; \
 log=$(BUILD_DIR)/tests/$(1)/sim.log; \
 if timeout $(TEST_TIMEOUT) $(call sim_run,$(2),$(SEED),$(3)) > $$log 2>&1 \
   && grep -q '^TEST PASSED' $$log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log; then \
-  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1)"; \
+  touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1)"; grep -E '^FIGURE' $$log || true; \
 else \
   touch $(RESULTS_DIR)/$(1).fail; echo "FAIL $(1), see $$log"; tail -n 20 $$log; \
 fi
