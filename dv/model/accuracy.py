@@ -7,16 +7,18 @@ import numpy as np
 
 from tgl_model import channel
 from tgl_model.constants import QAM16, QAM64
-from tgl_model.detector import detect_channels
+from tgl_model.context import with_reduction
+from tgl_model.detector import detect_contexts, prepare_batch
 from tgl_model.float_model import detect_float, exhaustive_ml
 
 TARGET_BER = 1e-3
 TARGET_GAP_DB = 0.3
+SWAP_CAP = 16
 
 MODES = {
-    "quick": {"snr_db": [17.0, 18.0, 19.0, 20.0, 21.0, 22.0, 23.0], "channels": 2000, "res": 2,
+    "quick": {"snr_db": [16.0, 17.0, 18.0, 19.0, 20.0, 21.0, 22.0], "channels": 1500, "res": 2,
               "bound_channels": 60},
-    "full": {"snr_db": [16.0, 17.0, 18.0, 19.0, 20.0, 21.0, 22.0, 23.0, 24.0], "channels": 8000, "res": 2,
+    "full": {"snr_db": [15.0, 16.0, 17.0, 18.0, 19.0, 20.0, 21.0, 22.0, 23.0], "channels": 8000, "res": 2,
              "bound_channels": 200},
 }
 
@@ -30,7 +32,7 @@ def draw(rng, count, per_channel, ports, layers, modulation):
     return h, bits.reshape(count, per_channel, -1), clean, unit_noise
 
 
-def bit_true_llr(h, y, sigma2_code, layers, ports, modulation, k):
+def quantized(h, y, ports, layers):
     count = h.shape[0]
     h_re = np.zeros((count, 16, 8), dtype=np.int64)
     h_im = np.zeros_like(h_re)
@@ -42,11 +44,24 @@ def bit_true_llr(h, y, sigma2_code, layers, ports, modulation, k):
     sample_re, sample_im = channel.quantize(y)
     y_re[:, :, :ports] = sample_re
     y_im[:, :, :ports] = sample_im
-    return detect_channels(h_re, h_im, sigma2_code, y_re, y_im, layers, ports, modulation, k)
+    return h_re, h_im, y_re, y_im
 
 
-def float_llr(h, y, sigma2, layers, modulation, k):
-    return np.stack([detect_float(h[n], y[n], sigma2, layers, modulation, k) for n in range(h.shape[0])])
+def bit_true_llr(h, y, sigma2_code, layers, ports, modulation, k):
+    """Bit-true LLRs with and without the reduction, from one QR of every channel."""
+    h_re, h_im, y_re, y_im = quantized(h, y, ports, layers)
+    plain = prepare_batch(list(zip(h_re, h_im)), [sigma2_code] * h.shape[0], layers, ports, modulation)
+    reduced = [with_reduction(ctx, modulation, True, SWAP_CAP) for ctx in plain]
+    flags = {"cap": sum(ctx["reduced"]["cap_reached"] for ctx in reduced),
+             "overflow": sum(ctx["reduced"]["overflow"] for ctx in reduced),
+             "degenerate": sum(ctx["reduced"]["degenerate"] for ctx in reduced)}
+    return (detect_contexts(reduced, y_re, y_im, layers, ports, modulation, k),
+            detect_contexts(plain, y_re, y_im, layers, ports, modulation, k), flags)
+
+
+def float_llr(h, y, sigma2, layers, modulation, k, lr=True):
+    return np.stack([detect_float(h[n], y[n], sigma2, layers, modulation, k, lr, SWAP_CAP)
+                     for n in range(h.shape[0])])
 
 
 def errors(soft, bits):
@@ -69,10 +84,10 @@ def crossing(snr_db, ber, target):
 
 
 def curve(args, settings):
-    """BER of both models over the SNR grid.
+    """BER over the SNR grid: bit-true and double precision with the reduction, bit-true without.
 
     Every SNR point reuses the same channels, bits and noise shape, scaled to the SNR, so that the
-    two curves and their points differ only by the arithmetic and the noise level.
+    curves and their points differ only by the arithmetic, the reduction and the noise level.
     """
     layers = ports = 8
     modulation, k = QAM64, 8
@@ -84,12 +99,15 @@ def curve(args, settings):
         sigma2 = 10 ** (-snr / 10.0)
         sigma2_code = channel.quantize_sigma2(sigma2)
         y = clean + np.sqrt(sigma2) * unit_noise
-        fixed = bit_true_llr(h, y, sigma2_code, layers, ports, modulation, k)
+        fixed, plain, flags = bit_true_llr(h, y, sigma2_code, layers, ports, modulation, k)
         exact = float_llr(h, y, sigma2, layers, modulation, k)
         total = bits.size
-        rows.append((snr, errors(fixed, bits) / total, errors(exact, bits) / total, total))
-        print("  {:5.1f} dB  bit-true {:.3e}  double {:.3e}  bits {}  ({:.1f} s)".format(
-            snr, rows[-1][1], rows[-1][2], total, time.time() - start), flush=True)
+        rows.append({"snr": snr, "fixed": errors(fixed, bits) / total, "exact": errors(exact, bits) / total,
+                     "plain": errors(plain, bits) / total, "bits": total})
+        print("  {:5.1f} dB  bit-true {:.3e}  double {:.3e}  bit-true without reduction {:.3e}  bits {}  "
+              "cap {} overflow {} degenerate {} of {}  ({:.1f} s)".format(
+                  snr, rows[-1]["fixed"], rows[-1]["exact"], rows[-1]["plain"], total, flags["cap"],
+                  flags["overflow"], flags["degenerate"], h.shape[0], time.time() - start), flush=True)
     return rows
 
 
@@ -103,12 +121,15 @@ def bound(args, settings):
         sigma2 = 10 ** (-snr / 10.0)
         h, bits, clean, unit_noise = draw(rng, settings["bound_channels"], 4, ports, layers, modulation)
         y = clean + np.sqrt(sigma2) * unit_noise
-        fixed = bit_true_llr(h, y, channel.quantize_sigma2(sigma2), layers, ports, modulation, k)
+        fixed, plain, _ = bit_true_llr(h, y, channel.quantize_sigma2(sigma2), layers, ports, modulation, k)
         exact = float_llr(h, y, sigma2, layers, modulation, k)
+        exact_plain = float_llr(h, y, sigma2, layers, modulation, k, lr=False)
         ml = np.stack([exhaustive_ml(h[n], y[n], sigma2, layers, modulation) for n in range(h.shape[0])])
         total = bits.size
-        print("  {:5.1f} dB  bit-true {:.3e}  double {:.3e}  ML {:.3e}".format(
-            snr, errors(fixed, bits) / total, errors(exact, bits) / total, errors(ml, bits) / total))
+        print("  {:5.1f} dB  with reduction: bit-true {:.3e}  double {:.3e}  without: bit-true {:.3e}  double {:.3e}  "
+              "ML {:.3e}".format(snr, errors(fixed, bits) / total, errors(exact, bits) / total,
+                                 errors(plain, bits) / total, errors(exact_plain, bits) / total,
+                                 errors(ml, bits) / total))
 
 
 def main(argv=None):
@@ -119,15 +140,22 @@ def main(argv=None):
     args = parser.parse_args(argv)
     settings = MODES[args.mode]
 
-    print("8x8 64-QAM, K = 8, Rayleigh, {} mode, seed {}".format(args.mode, args.seed))
+    print("8x8 64-QAM, K = 8, Rayleigh, swap cap {}, {} mode, seed {}".format(SWAP_CAP, args.mode, args.seed))
     rows = curve(args, settings)
-    snr = [row[0] for row in rows]
-    fixed_snr = crossing(snr, [row[1] for row in rows], TARGET_BER)
-    exact_snr = crossing(snr, [row[2] for row in rows], TARGET_BER)
+    snr = [row["snr"] for row in rows]
+    fixed_snr = crossing(snr, [row["fixed"] for row in rows], TARGET_BER)
+    exact_snr = crossing(snr, [row["exact"] for row in rows], TARGET_BER)
+    plain_snr = crossing(snr, [row["plain"] for row in rows], TARGET_BER)
     gap = fixed_snr - exact_snr
-    print("SNR at BER {:g}: bit-true {:.2f} dB, double {:.2f} dB, gap {:.2f} dB (target {:.1f} dB)".format(
-        TARGET_BER, fixed_snr, exact_snr, gap, TARGET_GAP_DB))
+    print("SNR at BER {:g} with the reduction: bit-true {:.2f} dB, double {:.2f} dB, gap {:.2f} dB "
+          "(target {:.1f} dB)".format(TARGET_BER, fixed_snr, exact_snr, gap, TARGET_GAP_DB))
+    print("SNR at BER {:g} of the bit-true model without the reduction: {:.2f} dB".format(TARGET_BER, plain_snr))
     print("FIGURE accuracy_gap_db={:.2f} mode={}".format(gap, args.mode))
+    print("FIGURE snr_at_target_ber_lr_db={:.2f} mode={}".format(fixed_snr, args.mode))
+    print("FIGURE snr_at_target_ber_no_lr_db={:.2f} mode={}".format(plain_snr, args.mode))
+    for row in rows:
+        print("FIGURE ber_lr_{:g}db={:.3e} mode={}".format(row["snr"], row["fixed"], args.mode))
+        print("FIGURE ber_no_lr_{:g}db={:.3e} mode={}".format(row["snr"], row["plain"], args.mode))
     if args.bound:
         bound(args, settings)
 

@@ -133,47 +133,74 @@ def recip(v, frac_in, frac_out, width_out):
     return usat(x << shift if shift >= 0 else x >> -shift, width_out)
 
 
-def detect(h, sigma2, y, layers, ports, modulation, k, g_mod, four_a2, omega, labels):
-    """One RE from raw codes h[k][j] = (re, im), y[k] = (re, im) to LLRs per sorted layer and perm."""
+def detect(h, sigma2, y, layers, ports, modulation, k, g_mod, four_a2, omega, labels, cap=None):
+    """One RE from raw codes h[k][j] = (re, im), y[k] = (re, im) to LLRs per sorted layer and perm.
+
+    With a swap cap the context goes through the lattice reduction of lll_reference first.
+    """
     norms = [sum(h[p][j][0] ** 2 + h[p][j][1] ** 2 for p in range(ports)) for j in range(layers)]
     perm = sorted(range(layers), key=lambda j: norms[j]) + list(range(layers, 8))
     h_sorted = [[h[p][perm[j]] if (p < ports and j < layers) else (0, 0) for j in range(8)] for p in range(16)]
     sigma = math_isqrt(sigma2 << 14)
     inv_s2 = recip(sigma2, 14, 10, 24)
     r, q, d = qr(h_sorted, sigma, layers, ports)
-    recips = [recip(r[i][i][0], 10, 14, 24) for i in range(8)]
 
+    # REAL FORM
     real = [[0] * 16 for _ in range(16)]
     for a in range(8):
         for b in range(a, 8):
             real[2 * a][2 * b] = r[a][b][0]
-            real[2 * a][2 * b + 1] = -r[a][b][1]
+            real[2 * a][2 * b + 1] = sat(-r[a][b][1], 16)
             real[2 * a + 1][2 * b] = r[a][b][1]
             real[2 * a + 1][2 * b + 1] = r[a][b][0]
-    nr = [[sat(rnd(real[i][l] * recips[i // 2], 13), 16) if i < l else 0 for l in range(16)] for i in range(16)]
-    r2 = [usat(rnd(r[l // 2][l // 2][0] ** 2, 12), 16) for l in range(16)]
+    q_real = [[0] * 32 for _ in range(16)]
+    for a in range(8):
+        for p in range(16):
+            q_real[2 * a][2 * p] = q[a][p][0]
+            q_real[2 * a][2 * p + 1] = sat(-q[a][p][1], 16)
+            q_real[2 * a + 1][2 * p] = q[a][p][1]
+            q_real[2 * a + 1][2 * p + 1] = q[a][p][0]
+    recips = [recip(real[i][i], 10, 14, 24) for i in range(16)]
+    t = [[int(i == j) for j in range(16)] for i in range(16)]
+    zmin, zmax = [omega[0]] * 16, [omega[1]] * 16
 
+    # REDUCTION AND BOUNDS
+    if cap is not None:
+        from lll_reference import lll
+        reduced = lll(real, q_real, d, layers, modulation, cap)
+        real, q_real, d, recips, t = reduced["r"], reduced["q"], reduced["d"], reduced["recip"], reduced["t"]
+        for level in range(2 * layers):
+            row = reduced["tinv"][level]
+            zmin[level] = sum(row[j] * (omega[0] if row[j] > 0 else omega[1]) for j in range(2 * layers))
+            zmax[level] = sum(row[j] * (omega[1] if row[j] > 0 else omega[0]) for j in range(2 * layers))
+
+    nr = [[sat(rnd(real[i][l] * recips[i], 13), 16) if i < l else 0 for l in range(16)] for i in range(16)]
+    r2 = [usat(rnd(real[l][l] ** 2, 12), 16) for l in range(16)]
+
+    # ROTATION
+    u = [0] * 32
+    for p in range(ports):
+        u[2 * p], u[2 * p + 1] = y[p]
     centers = []
-    for row in range(8):
-        acc_re = sum(q[row][p][0] * y[p][0] - q[row][p][1] * y[p][1] for p in range(ports))
-        acc_im = sum(q[row][p][0] * y[p][1] + q[row][p][1] * y[p][0] for p in range(ports))
-        for part, acc in enumerate((acc_re, acc_im)):
-            level = 2 * row + part
-            yhat = sat(rnd(acc * g_mod, 30) + (d[level] >> 1), 16)
-            centers.append(sat(rnd(yhat * recips[row], 14), 16))
+    for level in range(16):
+        acc = sum(q_real[level][m] * u[m] for m in range(32))
+        yhat = sat(rnd(acc * g_mod, 30) + (d[level] >> 1), 16)
+        centers.append(sat(rnd(yhat * recips[level], 14), 16))
 
-    zmin, zmax = omega
-    paths = kbest(centers, nr, r2, [zmin] * 16, [zmax] * 16, layers, k)
-    levels = zmax - zmin + 1
+    # SEARCH AND LLR
+    paths = kbest(centers, nr, r2, zmin, zmax, layers, k)
+    levels = omega[1] - omega[0] + 1
     scale = usat((inv_s2 * four_a2) >> 14, 32)
     qm = 2 * len(labels[1])
     cands = []
     for metric, z, _ in paths:
-        energy = sum((2 * z[i] - 1) ** 2 for i in range(2 * layers))
+        x = [sum(t[i][j] * z[j] for j in range(2 * layers)) for i in range(2 * layers)]
+        e = [sat(2 * value - 1, 9) for value in x]
+        energy = sum(value * value for value in e)
         bits = []
         for layer in range(layers):
-            label_i = labels[min(max(2 * z[2 * layer] - 1, -(levels - 1)), levels - 1)]
-            label_q = labels[min(max(2 * z[2 * layer + 1] - 1, -(levels - 1)), levels - 1)]
+            label_i = labels[min(max(e[2 * layer], -(levels - 1)), levels - 1)]
+            label_q = labels[min(max(e[2 * layer + 1], -(levels - 1)), levels - 1)]
             per_layer = [0] * qm
             per_layer[0::2] = label_i
             per_layer[1::2] = label_q

@@ -98,3 +98,36 @@ def test_survivors_are_smallest_children():
         valid, metric, z = kbest(centers, ctx["nr"], ctx["r2"], zmin, zmax, 4, k)
         assert valid[0].all()
         assert np.all(np.diff(metric[0]) >= 0)
+
+
+def test_bounds_per_re_against_plain_loops():
+    rng = np.random.default_rng(77)
+    count = 300
+    for layers, k in [(1, 3), (2, 8), (4, 5), (8, 8), (6, 1)]:
+        centers = rng.integers(-32768, 32768, (count, 16))
+        centers[::3] = rng.integers(-1500, 1500, (len(centers[::3]), 16))
+        nr = np.triu(rng.integers(-6000, 6000, (count, 16, 16)), 1)
+        r2 = rng.integers(0, 3000, (count, 16))
+        low = rng.integers(-127, 20, (count, 16))
+        width = rng.choice([1, 2, 3, 8, 40, 200], (count, 16))
+        zmin = low
+        zmax = np.minimum(low + width - 1, 127)
+        valid, metric, z = kbest(centers, nr, r2, zmin, zmax, layers, k)
+        for n in range(0, count, 7):
+            expected = reference_kbest(centers[n].tolist(), nr[n].tolist(), r2[n].tolist(), zmin[n].tolist(),
+                                       zmax[n].tolist(), layers, k)
+            assert valid[n].sum() == len(expected)
+            for rank, (path_metric, path_z, _) in enumerate(expected):
+                assert metric[n, rank] == path_metric and z[n, rank].tolist() == path_z
+
+
+def test_bounds_per_re_match_shared_bounds():
+    rng = np.random.default_rng(78)
+    for modulation in range(4):
+        ctx, _ = real_tree(rng, 8, 12, modulation, 10.0)
+        centers = rng.integers(-3000, 3000, (200, 16))
+        zmin, zmax = bounds(modulation)
+        shared = kbest(centers, ctx["nr"], ctx["r2"], zmin, zmax, 8, 8)
+        per_re = kbest(centers, ctx["nr"], ctx["r2"], np.tile(zmin, (200, 1)), np.tile(zmax, (200, 1)), 8, 8)
+        for a, b in zip(shared, per_re):
+            assert np.array_equal(a, b)

@@ -31,7 +31,8 @@ def test_qr_against_plain_loops(seed):
 
 
 @pytest.mark.parametrize("seed", range(8))
-def test_detection_against_plain_loops(seed):
+@pytest.mark.parametrize("cap", [None, 0, 3, 16])
+def test_detection_against_plain_loops(seed, cap):
     rng = np.random.default_rng(400 + seed)
     modulation = seed % 4
     layers = 1 + (seed * 3) % 8
@@ -44,14 +45,17 @@ def test_detection_against_plain_loops(seed):
     h_re, h_im = channel.pad_channel(*channel.quantize(h))
     y_re, y_im = channel.pad_samples(*channel.quantize(y))
     sigma2_code = channel.quantize_sigma2(sigma2)
-    ctx = prepare(h_re, h_im, sigma2_code, layers, ports)
+    if cap is None:
+        ctx = prepare(h_re, h_im, sigma2_code, layers, ports)
+    else:
+        ctx = prepare(h_re, h_im, sigma2_code, layers, ports, modulation, True, cap)
     soft, _ = detect(ctx, y_re, y_im, modulation, k)
     for n in range(3):
         raw_h = [[(int(h_re[p][j]), int(h_im[p][j])) for j in range(8)] for p in range(16)]
         raw_y = [(int(y_re[n][p]), int(y_im[n][p])) for p in range(16)]
         expected, perm = reference.detect(raw_h, sigma2_code, raw_y, layers, ports, modulation, k,
                                           G_MOD[modulation], FOUR_A2[modulation], OMEGA[modulation],
-                                          labels_of(modulation))
+                                          labels_of(modulation), cap)
         assert perm == ctx["perm"][:layers]
         assert soft[n, :layers].tolist() == expected
 
@@ -78,3 +82,29 @@ def test_qr_corners_against_plain_loops(style):
     assert [[pair[0] for pair in row] for row in q] == ctx["q_re"].tolist()
     assert d == ctx["disp"].tolist()
     assert ctx["recip"].tolist() == [reference.recip(row[i][0], 10, 14, 24) for i, row in enumerate(r)]
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_reduced_detection_against_plain_loops(seed):
+    rng = np.random.default_rng(600 + seed)
+    modulation = seed % 4
+    layers = [2, 4, 8, 3, 6, 8][seed]
+    ports = layers
+    k = [8, 4, 8, 1, 5, 2][seed]
+    h = channel.cap_heavy(rng, ports, layers, column_norm=[6.0, 3.0][seed % 2])
+    sigma2 = 10 ** (-(12 + 3 * modulation) / 10)
+    bits = channel.random_bits(rng, (4, layers), modulation)
+    y = channel.receive(rng, h, bits, modulation, sigma2)
+    h_re, h_im = channel.pad_channel(*channel.quantize(h))
+    y_re, y_im = channel.pad_samples(*channel.quantize(y))
+    sigma2_code = channel.quantize_sigma2(sigma2)
+    ctx = prepare(h_re, h_im, sigma2_code, layers, ports, modulation, True, 16)
+    assert ctx["reduced"]["swaps"] > 0
+    assert not np.array_equal(ctx["t"], np.eye(16, dtype=np.int64))
+    soft, _ = detect(ctx, y_re, y_im, modulation, k)
+    raw_h = [[(int(h_re[p][j]), int(h_im[p][j])) for j in range(8)] for p in range(16)]
+    for n in range(4):
+        raw_y = [(int(y_re[n][p]), int(y_im[n][p])) for p in range(16)]
+        expected, _ = reference.detect(raw_h, sigma2_code, raw_y, layers, ports, modulation, k, G_MOD[modulation],
+                                       FOUR_A2[modulation], OMEGA[modulation], labels_of(modulation), 16)
+        assert soft[n, :layers].tolist() == expected

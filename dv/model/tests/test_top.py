@@ -82,11 +82,26 @@ def test_invalid_descriptor_is_not_streamed(tmp_path):
     assert "R 010 00000001 ffffffff" in open(tmp_path / "host.txt").read()
 
 
-@pytest.mark.parametrize("path", CASES, ids=[os.path.basename(p) for p in CASES])
-def test_project_cases_run(path, tmp_path):
+# The testbench runs every case through the model for each build it applies to, so here the base build and
+# the long throughput cases run only in the long set.
+LONG_CASES = {"carrier_slots.json", "throughput.json", "throughput_full.json"}
+
+
+def case_params():
+    params = []
+    for path in CASES:
+        name = os.path.basename(path)
+        for build, build_id in (((True, True), "full"), ((False, False), "base")):
+            marks = [pytest.mark.long] if build_id == "base" or name in LONG_CASES else []
+            params.append(pytest.param(path, build, id="{}-{}".format(name, build_id), marks=marks))
+    return params
+
+
+@pytest.mark.parametrize("path,build", case_params())
+def test_project_cases_run(path, build, tmp_path):
     with open(path) as handle:
         case = json.load(handle)
-    summary = run_case(case, tmp_path)
+    summary = run_case(case, tmp_path, *build)
     assert os.path.getsize(tmp_path / "host.txt") > 0
     jobs = summary["jobs"]
     name = case["name"]
@@ -96,3 +111,39 @@ def test_project_cases_run(path, tmp_path):
         assert all(entry["centers_outside"] > 0 for entry in jobs)
     if name == "single_layer_qpsk":
         assert any(entry["short_lists"] > 0 for entry in jobs)
+
+
+def host_lines(path):
+    return open(path / "host.txt").read().splitlines()
+
+
+def test_build_register_and_iterative_jobs(tmp_path):
+    case = {"name": "build", "seed": 4, "jobs": [job(**{"pass": 1})]}
+    run_case(case, tmp_path / "base", False, False)
+    lines = host_lines(tmp_path / "base")
+    assert lines[0] == "R 004 00000000 00000003"
+    assert "R 010 00000001 ffffffff" in lines and read(tmp_path / "base" / "s_re.txt") == []
+    run_case(case, tmp_path / "full", True, True)
+    lines = host_lines(tmp_path / "full")
+    assert lines[0] == "R 004 00000003 00000003"
+    assert "R 010 00000000 ffffffff" in lines and len(read(tmp_path / "full" / "m_llr.txt")) == 24
+
+
+def test_reduction_flags_and_cap_counter(tmp_path):
+    jobs = [job(layers=8, ports=8, modulation="QPSK", channel="cap_heavy", snr_db=30, swap_cap=0, prb_count=3),
+            job(tag=6, layers=2, ports=2, channel="overflow", sigma2=0.0, bank=1)]
+    run_case({"name": "flags", "seed": 9, "jobs": jobs}, tmp_path / "lr", True, False)
+    lines = host_lines(tmp_path / "lr")
+    assert "R 010 00000600 ffffffff" in lines and "W 010 00000600" in lines
+    assert "R 050 00000003 ffffffff" in lines
+    run_case({"name": "flags", "seed": 9, "jobs": jobs}, tmp_path / "base", False, False)
+    lines = host_lines(tmp_path / "base")
+    assert "R 010 00000000 ffffffff" in lines and "R 050 00000000 ffffffff" in lines
+
+
+def test_cut_phase_leaves_reduction_flags_unchecked(tmp_path):
+    phases = [{"jobs": [job(layers=8, ports=8, channel="cap_heavy", swap_cap=0)], "end": "soft_reset"},
+              {"start": "soft_reset", "jobs": [job(tag=7, bank=1)]}]
+    run_case({"name": "cut", "seed": 9, "phases": phases}, tmp_path, True, True)
+    lines = host_lines(tmp_path)
+    assert "R 010 00000000 fffffdff" in lines and "W 010 00000200" in lines

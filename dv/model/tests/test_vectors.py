@@ -14,10 +14,10 @@ def test_qrd_file_layout(tmp_path):
     path = str(tmp_path / "qrd.txt")
     assert main(["qrd", "--seed", "5", "--count", "9", "--out", path, "--readmemh"]) == 0
     lines = [line.split() for line in open(path)]
-    assert len(lines) == 9 * 33
+    assert len(lines) == 9 * 50
     wide = [line.strip() for line in open(path + ".prep")]
     for matrix in range(9):
-        block = lines[33 * matrix:33 * (matrix + 1)]
+        block = lines[50 * matrix:50 * (matrix + 1)]
         header = int(block[0][1], 16)
         layers = (header >> 96) & 0xF
         ports = (header >> 91) & 0x1F
@@ -35,21 +35,29 @@ def test_qrd_file_layout(tmp_path):
 
         prep = block[16:]
         assert [(int(p[1], 16), int(p[2], 16), int(p[3])) for p in prep] == (
-            [(0, 0, 0)] + [(1, j, 0) for j in range(8)] + [(2, r, int(r == 7)) for r in range(8)])
-        diag = int(prep[0][4], 16)
-        assert words(diag, 16, 16) == ctx["disp"].tolist()
-        assert [(diag >> (256 + 24 * i)) & 0xFFFFFF for i in range(8)] == ctx["recip"].tolist()
-        assert diag >> 448 == 0
-        for j in range(8):
-            column = words(int(prep[1 + j][4], 16), 16, 32)
-            for i in range(8):
-                expected = (ctx["r_re"][i][j], ctx["r_im"][i][j]) if i <= j else (0, 0)
-                assert (column[2 * i], column[2 * i + 1]) == expected
-        for r in range(8):
-            row = words(int(prep[9 + r][4], 16), 16, 32)
-            assert row[0::2] == ctx["q_re"][r].tolist() and row[1::2] == ctx["q_im"][r].tolist()
+            [(0, 0, 0), (0, 1, 0)] + [(1, j, 0) for j in range(16)] + [(2, r, int(r == 15)) for r in range(16)])
+        recips = words(int(prep[0][4], 16), 24, 16)
+        assert [v & 0xFFFFFF for v in recips] == np.repeat(ctx["recip"], 2).tolist()
+        assert int(prep[0][4], 16) >> 384 == 0
+        assert words(int(prep[1][4], 16), 16, 16) == ctx["disp"].tolist()
+        assert int(prep[1][4], 16) >> 256 == 0
+        for b in range(8):
+            column = words(int(prep[2 + 2 * b][4], 16), 16, 32)
+            column_odd = words(int(prep[3 + 2 * b][4], 16), 16, 32)
+            for a in range(8):
+                re_part, im_part = (int(ctx["r_re"][a][b]), int(ctx["r_im"][a][b])) if a <= b else (0, 0)
+                assert column[2 * a:2 * a + 2] == [re_part, im_part]
+                assert column_odd[2 * a:2 * a + 2] == [min(-im_part, 32767), re_part]
+            assert not any(column[16:]) and not any(column_odd[16:])
+        for a in range(8):
+            even = words(int(prep[18 + 2 * a][4], 16), 16, 32)
+            odd = words(int(prep[19 + 2 * a][4], 16), 16, 32)
+            q_re = ctx["q_re"][a].tolist()
+            q_im = ctx["q_im"][a].tolist()
+            assert even[0::2] == q_re and odd[1::2] == q_re and odd[0::2] == q_im
+            assert even[1::2] == [min(-v, 32767) for v in q_im]
         for index, p in enumerate(prep):
-            word = int(wide[17 * matrix + index], 16)
+            word = int(wide[34 * matrix + index], 16)
             assert word & ((1 << 512) - 1) == int(p[4], 16)
             assert word >> 517 == int(p[1], 16) and (word >> 513) & 0xF == int(p[2], 16)
 

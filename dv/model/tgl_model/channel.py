@@ -60,3 +60,34 @@ def pad_samples(y_re, y_im):
     out_re[:, :y_re.shape[1]] = y_re
     out_im[:, :y_im.shape[1]] = y_im
     return out_re, out_im
+
+
+# DIRECTED CHANNELS FOR THE REDUCTION
+
+def cap_heavy(rng, ports, layers, column_norm=6.0):
+    """A Rayleigh channel times a unimodular matrix of Gaussian integers, so LLL needs many swaps.
+
+    The columns are scaled to a largest norm of column_norm, which keeps R inside S5.10.
+    """
+    def gaussian_integers(shape):
+        return rng.integers(-1, 2, shape) + 1j * rng.integers(-1, 2, shape)
+
+    eye = np.eye(layers)
+    lower = eye + np.tril(gaussian_integers((layers, layers)), -1)
+    upper = eye + np.triu(gaussian_integers((layers, layers)), 1)
+    h = rayleigh(rng, ports, layers) @ lower @ upper
+    return h * (column_norm / np.linalg.norm(h, axis=0).max())
+
+
+def overflow_channel(rng, ports, layers):
+    """A channel whose weakest column is tiny and nearly parallel to a strong one.
+
+    Size reduction then needs a multiplier far above 127. Use it with sigma^2 = 0 or a high SNR.
+    """
+    h = rayleigh(rng, ports, layers, gain=0.5)
+    h[:, 0] = 0.0
+    h[0, 0] = 0.002
+    if layers >= 2:
+        h[:, 1] = 0.05 * h[:, 1]
+        h[0, 1] = 4.0j
+    return h

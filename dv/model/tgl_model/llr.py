@@ -17,12 +17,26 @@ def llr_scale(inv_s2, modulation):
     return usat((np.asarray(inv_s2, dtype=np.int64) * FOUR_A2[modulation]) >> 14, LLR_SCALE_W)
 
 
-def candidate_bits(z, layers, modulation):
-    """Bits of each candidate, (..., 8, Qm) per sorted layer in NR bit order, and S."""
+def back_transform(z, layers, t=None):
+    """x = T z over the leading 2L levels, (..., K, 2L); without T, x = z."""
+    z = np.asarray(z, dtype=np.int64)[..., :2 * layers]
+    if t is None:
+        return z
+    t = np.asarray(t, dtype=np.int64)[..., :2 * layers, :2 * layers]
+    if t.ndim == 2:
+        return z @ t.T
+    return np.einsum("nij,nkj->nki", t, z)
+
+
+def candidate_bits(z, layers, modulation, t=None):
+    """Bits of each candidate, (..., 8, Qm) per sorted layer in NR bit order, and S.
+
+    t is T, (16, 16) for all REs or (N, 16, 16) per RE, and None without the reduction.
+    """
     z = np.asarray(z, dtype=np.int64)
     levels = levels_per_dim(modulation)
     qm = bits_per_symbol(modulation)
-    amplitude = 2 * z[..., :2 * layers] - 1
+    amplitude = sat(2 * back_transform(z, layers, t) - 1, 9)
     energy = (amplitude * amplitude).sum(axis=-1)
     clamped = np.clip(amplitude, -(levels - 1), levels - 1)
     zmin, table = label_table(modulation)
@@ -33,13 +47,13 @@ def candidate_bits(z, layers, modulation):
     return bits, energy
 
 
-def llr(valid, metric, z, layers, modulation, sigma2, inv_s2, erased=None):
-    """Max-log LLRs (N, 8, Qm) per sorted layer, S7.0 in quarter nats."""
+def llr(valid, metric, z, layers, modulation, sigma2, inv_s2, erased=None, t=None):
+    """Max-log LLRs (N, 8, Qm) per sorted layer, S7.0 in quarter nats, with x = T z when t is given."""
     valid = np.asarray(valid, dtype=bool)
     metric = np.asarray(metric, dtype=np.int64)
     count = valid.shape[0]
     qm = bits_per_symbol(modulation)
-    bits, energy = candidate_bits(z, layers, modulation)
+    bits, energy = candidate_bits(z, layers, modulation, t)
     sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=np.int64), (count,))
     corrected = metric - ((sigma2[:, None] * energy) >> 10)
     scale = np.broadcast_to(llr_scale(inv_s2, modulation), (count,))[:, None, None]

@@ -1,4 +1,4 @@
-from .constants import MAX_LAYERS, MAX_LEVELS
+from .constants import MAX_LEVELS
 
 
 def field(value, width):
@@ -57,21 +57,3 @@ def cand(valid, metric, z):
     word = 1 if valid else 0
     word = (word << 24) | field(metric, 24)
     return (word << (MAX_LEVELS * 8)) | pack_words(z, 8)
-
-
-PREP_DIAG, PREP_RCOL, PREP_QROW = 0, 1, 2
-
-
-def prep_beats(ctx):
-    """The 17 prep beats of one context as (kind, index, last, data)."""
-    beats = []
-    diag = pack_words(ctx["disp"], 16) | (pack_words(ctx["recip"], 24) << 256)
-    beats.append((PREP_DIAG, 0, 0, diag))
-    for j in range(MAX_LAYERS):
-        data = pack_words([complex_word(ctx["r_re"][i][j], ctx["r_im"][i][j]) if i <= j else 0
-                           for i in range(MAX_LAYERS)], 32)
-        beats.append((PREP_RCOL, j, 0, data))
-    for r in range(MAX_LAYERS):
-        data = pack_words([complex_word(ctx["q_re"][r][k], ctx["q_im"][r][k]) for k in range(16)], 32)
-        beats.append((PREP_QROW, r, int(r == MAX_LAYERS - 1), data))
-    return beats

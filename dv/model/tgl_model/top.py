@@ -6,13 +6,12 @@ import sys
 import numpy as np
 
 from . import channel
+from . import iter as iter_pass
 from .constants import bits_per_symbol, parse_modulation
 from .context import bounds
-from .detector import prepare_batch, to_nr_order
-from .kbest import kbest
-from .llr import candidate_bits, llr
+from .detector import detect_stacked, prepare_batch, stack_contexts, to_nr_order
+from .llr import candidate_bits
 from .pack import complex_word, hex_word, pack_words
-from .rotation import rotate
 
 # REGISTER MAP
 ADDR = {"ID": 0x000, "BUILD": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "ERROR": 0x010, "EVENT": 0x014,
@@ -22,7 +21,9 @@ ADDR = {"ID": 0x000, "BUILD": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "ERROR": 0x
         "CTX_ADDR": 0x060, "CTX_DATA": 0x064, "CTX_STATE": 0x068}
 ID_VALUE = 0x54474C4D
 ERROR_BITS = {"DESC_INVALID": 0, "TABLE_FULL": 1, "PUSH_BLOCKED": 2, "RE_EARLY_LAST": 3, "RE_LATE_LAST": 4,
-              "CH_EARLY_LAST": 5, "CH_LATE_LAST": 6, "APR_EARLY_LAST": 7, "APR_LATE_LAST": 8}
+              "CH_EARLY_LAST": 5, "CH_LATE_LAST": 6, "APR_EARLY_LAST": 7, "APR_LATE_LAST": 8, "LLL_CAP": 9,
+              "LLL_OVERFLOW": 10, "LLL_DEGENERATE": 11}
+LLL_ERRORS = (1 << ERROR_BITS["LLL_CAP"]) | (1 << ERROR_BITS["LLL_OVERFLOW"]) | (1 << ERROR_BITS["LLL_DEGENERATE"])
 NUM_PRB = 273
 BEAT_BYTES = 32
 
@@ -31,8 +32,9 @@ BEAT_BYTES = 32
 
 JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
-            "s_re_framing", "s_ch_framing", "samples"}
-CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure"}
+            "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing"}
+CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
+             "decoder"}
 
 
 def job_defaults(job):
@@ -47,11 +49,11 @@ def job_defaults(job):
     return out
 
 
-def descriptor_valid(job):
+def descriptor_valid(job, iter_en=True):
     res = job["prb_count"] * 12 * job["symbols"]
     checks = [job["prb_count"] != 0, job["first_prb"] + job["prb_count"] <= NUM_PRB,
               1 <= job["symbols"] <= 14, 1 <= job["layers"] <= 8, 1 <= job["ports"] <= 16,
-              job["layers"] <= job["ports"], 1 <= job["k"] <= 8, job["pass"] in (0, 1, 2)]
+              job["layers"] <= job["ports"], 1 <= job["k"] <= 8, job["pass"] in ((0, 1, 2) if iter_en else (0,))]
     if job["pass"] in (1, 2):
         checks.append(job["window_base"] + res <= 2048)
     return all(checks)
@@ -75,6 +77,10 @@ def draw_channels(rng, job):
     kind = job["channel"]
     if kind == "equal_columns" and layers >= 2:
         h[:, :, 1] = h[:, :, 0]
+    elif kind == "cap_heavy":
+        h = np.stack([channel.cap_heavy(rng, ports, layers) for _ in range(count)])
+    elif kind == "overflow":
+        h = np.stack([channel.overflow_channel(rng, ports, layers) for _ in range(count)])
     elif kind == "identity":
         h[:] = 0
         for j in range(layers):
@@ -131,7 +137,7 @@ def matrix_beats(stream, phase, rng, sigma2_code, h_re, h_im, ports, layers, fra
 
 # ONE JOB
 
-def run_job(rng, job, phase, s_ch, s_re):
+def run_job(rng, job, phase, s_ch, s_re, lr=True):
     """Stimulus beats of a job and its expected output REs."""
     layers, ports, modulation = job["layers"], job["ports"], job["modulation"]
     h, sigma2 = draw_channels(rng, job)
@@ -155,7 +161,7 @@ def run_job(rng, job, phase, s_ch, s_re):
         h_re[received:, :] = 0
         h_im[received:, :] = 0
         used.append((h_re, h_im))
-    contexts = prepare_batch(used, sigma2_codes, layers, ports)
+    contexts = prepare_batch(used, sigma2_codes, layers, ports, modulation, lr, job["swap_cap"])
 
     # REs in stream order
     res = job["prb_count"] * 12 * job["symbols"]
@@ -211,22 +217,22 @@ def run_job(rng, job, phase, s_ch, s_re):
             s_re.beat(phase, index == extra - 1, int(rng.integers(0, 1 << 62)) << 64)
 
     # detection, vectorized over the job
-    q_re = np.stack([contexts[p]["q_re"] for p in prb_of])
-    q_im = np.stack([contexts[p]["q_im"] for p in prb_of])
-    disp = np.stack([contexts[p]["disp"] for p in prb_of])
-    recips = np.stack([contexts[p]["recip"] for p in prb_of])
-    centers, _ = rotate(q_re, q_im, disp, recips, full_re, full_im, ports, modulation)
-    nr = np.stack([contexts[p]["nr"] for p in prb_of])
-    r2 = np.stack([contexts[p]["r2"] for p in prb_of])
+    stacked = stack_contexts(contexts, prb_of)
+    soft, found = detect_stacked(stacked, full_re, full_im, layers, ports, modulation, job["k"], erased)
+    centers, valid, metric, z = found["centers"], found["valid"], found["metric"], found["z"]
+    sigma2_re, inv_s2_re, t_re = stacked["sigma2"], stacked["inv_s2"], stacked["t"]
     zmin, zmax = bounds(modulation)
-    valid, metric, z = kbest(centers, nr, r2, zmin, zmax, layers, job["k"])
-    sigma2_re = np.array([contexts[p]["sigma2"] for p in prb_of], dtype=np.int64)
-    inv_s2_re = np.array([contexts[p]["inv_s2"] for p in prb_of], dtype=np.int64)
-    soft = llr(valid, metric, z, layers, modulation, sigma2_re, inv_s2_re, erased)
     nr_order = np.zeros((res, layers * bits_per_symbol(modulation)), dtype=np.int64)
     for p in range(job["prb_count"]):
         mask = prb_of == p
         nr_order[mask] = to_nr_order(soft[mask], contexts[p]["perm"], layers)
+
+    entries = None
+    if job["pass"] == 1:
+        perm_re = np.array([contexts[p]["perm"] for p in prb_of], dtype=np.int64)
+        fields = iter_pass.list_entries(valid, metric, z, layers, modulation, sigma2_re, inv_s2_re, t_re)
+        entries = iter_pass.make_entries(fields, layers, modulation, job["k"], perm_re, erased,
+                                         bits.reshape(res, -1))
 
     flags = erased | np.isin(prb_of, sorted(ch_error))
     job_error = re_error or bool(ch_error)
@@ -235,17 +241,25 @@ def run_job(rng, job, phase, s_ch, s_re):
         errors.add("RE_EARLY_LAST" if framing["kind"] == "early" else "RE_LATE_LAST")
     for item in job.get("s_ch_framing", []):
         errors.add("CH_EARLY_LAST" if item["kind"] == "early" else "CH_LATE_LAST")
+    status = [ctx["reduced"] for ctx in contexts]
+    for flag, name in (("cap_reached", "LLL_CAP"), ("overflow", "LLL_OVERFLOW"), ("degenerate", "LLL_DEGENERATE")):
+        if any(item[flag] for item in status):
+            errors.add(name)
 
-    stats = {"no_opposite": int(_no_opposite(valid, z, layers, modulation)),
+    stats = {"no_opposite": int(_no_opposite(valid, z, layers, modulation, t_re)),
              "centers_outside": int((centers[:, :2 * layers] < (int(zmin[0]) << 8) - 128).sum()
                                     + (centers[:, :2 * layers] > (int(zmax[0]) << 8) + 128).sum()),
-             "bits": bits.reshape(res, -1), "valid_counts": valid.sum(axis=1)}
+             "bits": bits.reshape(res, -1), "valid_counts": valid.sum(axis=1),
+             "lll": {"swaps": [item["swaps"] for item in status],
+                     "cap": sum(item["cap_reached"] for item in status),
+                     "overflow": sum(item["overflow"] for item in status),
+                     "degenerate": sum(item["degenerate"] for item in status)}}
     return {"llr": nr_order, "flags": flags, "job_error": job_error, "errors": errors,
-            "matrices": job["prb_count"], "res": res, "stats": stats}
+            "matrices": job["prb_count"], "res": res, "stats": stats, "entries": entries}
 
 
-def _no_opposite(valid, z, layers, modulation):
-    bits, _ = candidate_bits(z, layers, modulation)
+def _no_opposite(valid, z, layers, modulation, t=None):
+    bits, _ = candidate_bits(z, layers, modulation, t)
     v = valid[:, :, None, None]
     ones = (bits == 1) & v
     zeros = (bits == 0) & v
@@ -282,8 +296,11 @@ def host_write(host, name, value):
     host.append("W {:03x} {:08x}".format(ADDR[name], value))
 
 
-def run_case(case, out_dir):
-    """Write the stimulus, host script and expected beats of one case into out_dir."""
+def run_case(case, out_dir, lr=True, iter_en=True):
+    """Write the stimulus, host script and expected beats of one case into out_dir.
+
+    lr and iter_en select the build: with or without the reduction and the iterative pass.
+    """
     unknown = set(case) - CASE_KEYS
     if unknown:
         raise ValueError("unknown case keys: {}".format(", ".join(sorted(unknown))))
@@ -292,10 +309,13 @@ def run_case(case, out_dir):
     s_ch = Stream(rng, case.get("s_ch_gap_percent", 0))
     s_re = Stream(rng, case.get("s_re_gap_percent", 0))
     host, expected = [], []
+    window = iter_pass.Window()
+    decoder = iter_pass.DecoderPlan(case.get("decoder"))
     summary = {"name": case.get("name", ""), "jobs": []}
+    host_read(host, "BUILD", int(lr) | (int(iter_en) << 1), 0x3)
 
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
-    totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0}
+    totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0}
     counters_known = True
     for phase_index, phase in enumerate(phases):
         start = phase.get("start")
@@ -304,6 +324,7 @@ def run_case(case, out_dir):
             host_read(host, "ID", ID_VALUE)
             totals = {key: 0 for key in totals}
             counters_known = True
+            window.forget()
         elif start == "soft_reset":
             host.append("SOFT_RESET")
         cut = phase.get("end") in ("soft_reset", "hard_reset")
@@ -313,14 +334,19 @@ def run_case(case, out_dir):
             job = job_defaults(raw)
             for name, value in descriptor_writes(job):
                 host_write(host, name, value)
-            if not descriptor_valid(job):
+            if not descriptor_valid(job, iter_en):
                 totals["error"] |= 1 << ERROR_BITS["DESC_INVALID"]
                 summary["jobs"].append({"tag": job["tag"], "rejected": "DESC_INVALID"})
                 continue
-            if job["pass"] != 0:
-                raise ValueError("the model covers detect jobs (pass 0) only")
             totals["accepted"] += 1
-            result = run_job(rng, job, phase_index, s_ch, s_re)
+            decoder.mark_job_start(phase_index, job["tag"], sum(1 for line in s_re.lines
+                                                                if line.startswith("{} ".format(phase_index))))
+            if job["pass"] == 2:
+                result = iter_pass.rescore_job(rng, job, phase_index, window, decoder)
+            else:
+                result = run_job(rng, job, phase_index, s_ch, s_re, lr)
+            if job["pass"] == 1:
+                iter_pass.store_job(window, job, result, phase_index, totals["accepted"])
             for line in output_beats(result, job["tag"]):
                 expected.append("{} {} {}".format(phase_index, mode, line))
             if cut:
@@ -329,36 +355,47 @@ def run_case(case, out_dir):
                 totals["res_out"] += result["res"]
                 totals["jobs_done"] += 1
                 totals["matrices"] += result["matrices"]
+                totals["lll_cap"] += result["stats"].get("lll", {}).get("cap", 0)
+            # A context of a cut job may not have been written, so its reduction flags are not checked.
             for name in result["errors"]:
-                totals["error"] |= 1 << ERROR_BITS[name]
+                bit = 1 << ERROR_BITS[name]
+                totals["unknown" if cut and bit & LLL_ERRORS else "error"] |= bit
             stats = result["stats"]
+            if job["pass"] == 2:
+                summary["jobs"].append(dict(tag=job["tag"], **stats))
+                continue
             summary["jobs"].append({"tag": job["tag"], "layers": job["layers"], "ports": job["ports"],
                                     "modulation": job["modulation"], "k": job["k"], "res": result["res"],
                                     "no_opposite_bits": stats["no_opposite"],
                                     "centers_outside": stats["centers_outside"],
                                     "bit_errors": int(((result["llr"] < 0).astype(int) != stats["bits"]).sum()),
-                                    "short_lists": int((stats["valid_counts"] < job["k"]).sum())})
+                                    "short_lists": int((stats["valid_counts"] < job["k"]).sum()),
+                                    "lll": stats["lll"]})
 
         host.append("PHASE {}".format(phase_index))
         if cut:
+            # Entries written before the cut are not known, so a later rescore of them is refused.
+            window.forget()
             host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
             continue
         host.append("WAIT_DONE")
-        host_read(host, "ERROR", totals["error"])
-        if totals["error"]:
-            host_write(host, "ERROR", totals["error"])
+        host_read(host, "ERROR", totals["error"], 0xFFFFFFFF & ~totals["unknown"])
+        if totals["error"] | totals["unknown"]:
+            host_write(host, "ERROR", totals["error"] | totals["unknown"])
             host_read(host, "ERROR", 0)
-            totals["error"] = 0
+            totals["error"] = totals["unknown"] = 0
         if counters_known:
             host_read(host, "CNT_RE_OUT", totals["res_out"])
             host_read(host, "CNT_JOB_DONE", totals["jobs_done"])
             host_read(host, "CNT_MATRIX", totals["matrices"])
+            host_read(host, "CNT_LLL_CAP", totals["lll_cap"])
         host_read(host, "STATUS", 0x4, 0x03FF007F)
         if totals["accepted"]:
             host_read(host, "EVENT", 1, 1)
 
     sink = case.get("sink", {})
     files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
+             "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(),
              "settings.txt": ["ready_percent {}".format(sink.get("ready_percent", 100)),
                               "seed {}".format(sink.get("seed", 1)),
                               "measure {}".format(case.get("measure", "none"))]}
@@ -374,12 +411,14 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m tgl_model.top")
     parser.add_argument("cases", nargs="+", help="case files (JSON)")
     parser.add_argument("--out", required=True, help="output folder, one subfolder per case")
+    parser.add_argument("--lr", type=int, choices=(0, 1), default=1, help="build with the lattice reduction")
+    parser.add_argument("--iter", type=int, choices=(0, 1), default=1, help="build with the iterative pass")
     args = parser.parse_args(argv)
     for path in args.cases:
         with open(path) as handle:
             case = json.load(handle)
         case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
-        summary = run_case(case, os.path.join(args.out, case["name"]))
+        summary = run_case(case, os.path.join(args.out, case["name"]), bool(args.lr), bool(args.iter))
         print(json.dumps(summary))
     return 0
 

@@ -9,8 +9,8 @@ from .context import bounds
 from .detector import prepare_batch
 from .ingress import pack_perm
 from .kbest import kbest
-from .pack import (CAND_W, KB_LEVEL_W, MAT_HDR_W, cand, complex_word, hex_word, kb_level, mat_hdr,
-                   pack_words, prep_beats)
+from .pack import CAND_W, KB_LEVEL_W, MAT_HDR_W, cand, complex_word, hex_word, kb_level, mat_hdr, pack_words
+from .prep import PREP_KIND, qr_beats, real_form
 from .rotation import rotate
 
 
@@ -55,7 +55,10 @@ def write_qrd(rng, count, out, readmemh):
             last = int(row == 15)
             text.append("M {} {:x} {} {}".format(hex_word(header, MAT_HDR_W), row, last, hex_word(data, 256)))
             mat_lines.append(hex_word((((header << 4) | row) << 1 | last) << 256 | data, MAT_HDR_W + 261))
-        for kind, beat_index, last, data in prep_beats(ctx):
+        beats = qr_beats(real_form(ctx))
+        for number, (name, beat_index, data) in enumerate(beats):
+            kind = PREP_KIND[name]
+            last = int(number == len(beats) - 1)
             text.append("P {:x} {:x} {} {}".format(kind, beat_index, last, hex_word(data, 512)))
             prep_lines.append(hex_word((((kind << 4) | beat_index) << 1 | last) << 512 | data, 520))
 

@@ -1,0 +1,145 @@
+from reference import rnd, sat, usat
+
+from tgl_model.fixed import recip
+
+LIMIT_BY_MODULATION = [127, 63, 31, 15]
+
+
+def inverse_sqrt(v):
+    shift = 0
+    while (v << (shift + 2)) < (1 << 32):
+        shift += 2
+    x, y = v << shift, 4194304
+    for i in range(1, 21):
+        grown = x + (x >> (i - 1)) + (x >> (2 * i))
+        if grown <= 4294967295:
+            x, y = grown, y + (y >> i)
+    return usat(rnd(y, 10 - shift // 2), 24)
+
+
+def reciprocal(value):
+    return recip(value, 10, 14, 24)
+
+
+def lll(r_in, q_in, d_in, layers, modulation, cap):
+    """Element-by-element LLL of the numerics note on nested lists. Returns a dict like lll.reduce."""
+    n = 2 * layers
+    limit = LIMIT_BY_MODULATION[modulation]
+    r = [list(map(int, row)) for row in r_in]
+    q = [list(map(int, row)) for row in q_in]
+    d = list(map(int, d_in))
+    t = [[1 if a == b else 0 for b in range(16)] for a in range(16)]
+    ti = [[1 if a == b else 0 for b in range(16)] for a in range(16)]
+    inv = [reciprocal(r[i][i]) for i in range(16)]
+    status = {"swaps": 0, "cap_reached": False, "overflow": False, "degenerate": False, "skipped": []}
+
+    def mu_of(j, k):
+        if r[j][j] != 0:
+            return rnd(r[j][k] * inv[j], 24)
+        if r[j][k] != 0:
+            status["degenerate"] = True
+        return 0
+
+    def try_group(j, ks):
+        mu = {}
+        for k in ks:
+            value = mu_of(j, k)
+            if value:
+                mu[k] = value
+        if not mu:
+            return True
+        for k in mu:
+            if mu[k] > 127 or mu[k] < -127:
+                return False
+        r_new, t_new = {}, {}
+        for k in mu:
+            for i in range(j + 1):
+                value = r[i][k] - mu[k] * r[i][j]
+                if value > 32767 or value < -32768:
+                    return False
+                r_new[(i, k)] = value
+            for i in range(16):
+                value = t[i][k] - mu[k] * t[i][j]
+                if abs(value) > 127:
+                    return False
+                t_new[(i, k)] = value
+        row = []
+        for m in range(16):
+            value = ti[j][m]
+            for k in mu:
+                value += mu[k] * ti[k][m]
+            if abs(value) > 127:
+                return False
+            row.append(value)
+        if sum(abs(value) for value in row) > limit:
+            return False
+        for (i, k), value in r_new.items():
+            r[i][k] = value
+        for (i, k), value in t_new.items():
+            t[i][k] = value
+        ti[j] = row
+        return True
+
+    def swap(k):
+        a, c = r[k - 1][k], r[k][k]
+        w = inverse_sqrt(a * a + c * c)
+        cg = sat(rnd(a * w, 14), 16)
+        sg = sat(rnd(c * w, 14), 16)
+
+        # A swap that would saturate R or d is not made, so try the rotation unsaturated first
+        for col in range(k - 1, n):
+            source = k if col == k - 1 else (k - 1 if col == k else col)
+            x, y = r[k - 1][source], r[k][source]
+            for value in (rnd(cg * x + sg * y, 14), rnd(sg * x - cg * y, 14)):
+                if value != sat(value, 16):
+                    return False
+        for value in (rnd(cg * d[k - 1] + sg * d[k], 14), rnd(sg * d[k - 1] - cg * d[k], 14)):
+            if value != sat(value, 16):
+                return False
+
+        for i in range(16):
+            r[i][k - 1], r[i][k] = r[i][k], r[i][k - 1]
+            t[i][k - 1], t[i][k] = t[i][k], t[i][k - 1]
+        ti[k - 1], ti[k] = ti[k], ti[k - 1]
+        pairs = [(r, col) for col in range(k - 1, n)] + [(q, col) for col in range(32)]
+        for matrix, col in pairs:
+            x, y = matrix[k - 1][col], matrix[k][col]
+            matrix[k - 1][col] = sat(rnd(cg * x + sg * y, 14), 16)
+            matrix[k][col] = sat(rnd(sg * x - cg * y, 14), 16)
+        x, y = d[k - 1], d[k]
+        d[k - 1] = sat(rnd(cg * x + sg * y, 14), 16)
+        d[k] = sat(rnd(sg * x - cg * y, 14), 16)
+        r[k][k - 1] = 0
+        inv[k - 1] = reciprocal(r[k - 1][k - 1])
+        inv[k] = reciprocal(r[k][k])
+        return True
+
+    k = 1
+    while k < n:
+        if not try_group(k - 1, [k]):
+            status["overflow"] = True
+            break
+        left = 3 * r[k - 1][k - 1] * r[k - 1][k - 1]
+        right = 4 * (r[k - 1][k] * r[k - 1][k] + r[k][k] * r[k][k])
+        if left <= right:
+            k += 1
+        elif status["swaps"] == cap:
+            status["cap_reached"] = True
+            break
+        elif r[k - 1][k] * r[k - 1][k] + r[k][k] * r[k][k] < 1024:
+            status["degenerate"] = True
+            break
+        elif not swap(k):
+            status["overflow"] = True
+            break
+        else:
+            status["swaps"] += 1
+            k = k - 1 if k > 1 else 1
+
+    for j in reversed(range(n - 1)):
+        if not try_group(j, list(reversed(range(j + 1, n)))):
+            status["overflow"] = True
+            status["skipped"].append(j)
+
+    status.update({"r": r, "q": q, "d": d, "recip": inv, "t": t, "tinv": ti})
+    return status

@@ -1,0 +1,585 @@
+import functools
+
+import numpy as np
+import pytest
+from lll_reference import inverse_sqrt, lll as reference_lll
+
+from tgl_model import channel, lll, prep, qrd
+from tgl_model.bounds import bounds
+from tgl_model.constants import MAX_LAYERS, OMEGA
+from tgl_model.detector import prepare_batch
+from tgl_model.fixed import recip, rnd
+
+# The short population runs in CI, the full one with the long runs.
+POPULATIONS = {"short": (240, (0, 1, 16)), "full": (2400, (0, 1, 16, 255))}
+_BUILT = {}
+
+
+# RANDOM CONTEXTS
+
+def draw(rng, index):
+    layers = 1 + index % 8
+    ports = int(rng.integers(layers, 17))
+    style = (index // 8) % 6
+    sigma2 = float(10 ** rng.uniform(-4.0, 0.6))
+    if style == 0:
+        sigma2 = 0.0
+    gain = float(rng.choice([0.25, 0.5, 1.0, 1.0, 2.0]))
+    if style == 5:
+        h = channel.cap_heavy(rng, ports, layers)
+        sigma2 = min(sigma2, 1e-3)
+    else:
+        h = channel.rayleigh(rng, ports, layers, gain=gain)
+    return h, channel.quantize_sigma2(sigma2), layers, ports
+
+
+def contexts_of(draws):
+    channels = [channel.pad_channel(*channel.quantize(h)) for h, _, _, _ in draws]
+    return prepare_batch(channels, [s2 for _, s2, _, _ in draws], [d[2] for d in draws], [d[3] for d in draws])
+
+
+def qr_saturates(contexts):
+    """Per context, whether sat changed any QR output of its layers, the real form included."""
+    h_re = np.stack([ctx["h_re"] for ctx in contexts])
+    h_im = np.stack([ctx["h_im"] for ctx in contexts])
+    sigma = np.array([ctx["sigma"] for ctx in contexts], dtype=np.int64)
+    layers = np.array([ctx["layers"] for ctx in contexts], dtype=np.int64)
+    ports = np.array([ctx["ports"] for ctx in contexts], dtype=np.int64)
+    s_re, s_im = qrd.qr_array(h_re, h_im, sigma, layers, ports)
+
+    def outside(values):
+        return (values < -32768) | (values > 32767)
+
+    def negation_saturates(values):
+        return values == -32768
+
+    r = (outside(rnd(s_re[:, :, :MAX_LAYERS], 4)) | outside(rnd(s_im[:, :, :MAX_LAYERS], 4))
+         | negation_saturates(rnd(s_im[:, :, :MAX_LAYERS], 4)))
+    r &= np.triu(np.ones((MAX_LAYERS, MAX_LAYERS), dtype=bool))
+    q = (outside(s_re[:, :, MAX_LAYERS:qrd.DISP_COLUMN]) | outside(s_im[:, :, MAX_LAYERS:qrd.DISP_COLUMN])
+         | negation_saturates(s_im[:, :, MAX_LAYERS:qrd.DISP_COLUMN]))
+    d = outside(rnd(s_re[:, :, qrd.DISP_COLUMN], 6)) | outside(rnd(s_im[:, :, qrd.DISP_COLUMN], 6))
+    used = np.arange(MAX_LAYERS)[None, :] < layers[:, None]
+    hit = (r.any(axis=2) | q.any(axis=2) | d) & used
+    return hit.any(axis=1)
+
+
+def build(name):
+    """Runs (ctx, real, modulation, cap, reduced, qr_saturated) of a population, built once."""
+    if name not in _BUILT:
+        count, caps = POPULATIONS[name]
+        rng = np.random.default_rng(11)
+        contexts = contexts_of([draw(rng, index) for index in range(count)])
+        saturated = qr_saturates(contexts)
+        runs = []
+        for index, ctx in enumerate(contexts):
+            real = prep.real_form(ctx)
+            modulation = index % 4
+            for cap in caps:
+                reduced = lll.reduce(real, ctx["layers"], modulation, cap)
+                runs.append((ctx, real, modulation, cap, reduced, bool(saturated[index])))
+        _BUILT[name] = runs
+    return _BUILT[name]
+
+
+@pytest.fixture(scope="module", params=["short", pytest.param("full", marks=pytest.mark.long)])
+def population(request):
+    return build(request.param)
+
+
+@pytest.fixture(scope="module")
+def full_population():
+    return build("full")
+
+
+# HELPERS
+
+def exact_det(matrix):
+    """Determinant of an integer matrix by fraction-free elimination."""
+    a = [[int(v) for v in row] for row in matrix]
+    size = len(a)
+    sign, previous = 1, 1
+    for k in range(size - 1):
+        if a[k][k] == 0:
+            swap = next((i for i in range(k + 1, size) if a[i][k] != 0), None)
+            if swap is None:
+                return 0
+            a[k], a[swap] = a[swap], a[k]
+            sign = -sign
+        for i in range(k + 1, size):
+            for j in range(k + 1, size):
+                a[i][j] = (a[i][j] * a[k][k] - a[i][k] * a[k][j]) // previous
+        previous = a[k][k]
+    return sign * a[-1][-1]
+
+
+def real_of_complex(h):
+    rows, columns = h.shape
+    out = np.zeros((2 * rows, 2 * columns))
+    out[0::2, 0::2] = h.real
+    out[0::2, 1::2] = -h.imag
+    out[1::2, 0::2] = h.imag
+    out[1::2, 1::2] = h.real
+    return out
+
+
+def givens_product(rotations, n):
+    g = np.eye(n)
+    for k, cg, sg in rotations:
+        step = np.eye(n)
+        step[k - 1:k + 1, k - 1:k + 1] = np.array([[cg, sg], [sg, -cg]]) / 16384.0
+        g = step @ g
+    return g
+
+
+def extension_product(ctx):
+    """Q2^T sigma I of the double-precision QR of the extended sorted channel, in real form.
+
+    With Hbar = [H; sigma I] = Qf Rf, Q2 = sigma Rf^-1, so the product is sigma^2 Rf^-H. Rf is the
+    Cholesky factor of H^H H + sigma^2 I, which fixes the same real positive diagonal as the array.
+    """
+    layers = ctx["layers"]
+    sigma2 = (ctx["sigma"] / 16384.0) ** 2
+    if sigma2 == 0:
+        return np.zeros((2 * layers, 2 * layers))
+    h = ((ctx["h_re"] + 1j * ctx["h_im"]) / 2048.0)[:, :layers]
+    rf = np.linalg.cholesky(h.conj().T @ h + sigma2 * np.eye(layers)).conj().T
+    return real_of_complex(sigma2 * np.linalg.inv(rf).conj().T)
+
+
+def residual_ratio(ctx, reduced):
+    """Largest |R - Q^T Hbar T| over its column tolerance 2^-5 (1 + max |R|) c_k, leading n x n block.
+
+    The port rows of Q are the model's own. The array does not keep the extension rows, so their
+    part is taken from the double-precision QR and carried through the model's own rotations.
+    """
+    n = 2 * ctx["layers"]
+    h = (ctx["h_re"] + 1j * ctx["h_im"]) / 2048.0
+    hr = real_of_complex(h)[:, :n]
+    t = reduced["t"][:n, :n].astype(float)
+    rotated = givens_product(reduced["rotations"], n) @ extension_product(ctx)
+    product = reduced["q"][:n] / 16384.0 @ hr @ t + rotated @ t
+    r = reduced["r"][:n, :n] / 1024.0
+    tolerance = 2 ** -5 * (1 + np.abs(r).max()) * np.abs(t).sum(axis=0)
+    return (np.abs(r - product) / tolerance[None, :]).max()
+
+
+def size_holds(r, j, n):
+    return all(abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 512 + 2 for k in range(j + 1, n))
+
+
+def lovasz_due(r, k):
+    return 3 * int(r[k - 1][k - 1]) ** 2 > 4 * (int(r[k - 1][k]) ** 2 + int(r[k][k]) ** 2)
+
+
+def same_state(first, second):
+    return all(np.array_equal(first[key], second[key]) for key in ("r", "q", "d", "recip", "t", "tinv"))
+
+
+# INVARIANTS
+
+def test_unimodular_and_identity_outside(population):
+    for ctx, _, _, _, reduced, _ in population:
+        t, tinv = reduced["t"], reduced["tinv"]
+        assert np.array_equal(t @ tinv, np.eye(16, dtype=np.int64))
+        assert np.array_equal(tinv @ t, np.eye(16, dtype=np.int64))
+        assert abs(exact_det(t)) == 1
+        n = 2 * ctx["layers"]
+        assert np.array_equal(t[n:, :], np.eye(16, dtype=np.int64)[n:, :])
+        assert np.array_equal(t[:, n:], np.eye(16, dtype=np.int64)[:, n:])
+        assert np.abs(t).max() <= 127 and np.abs(tinv).max() <= 127
+
+
+def test_row_sums_and_bounds(population):
+    for ctx, _, modulation, _, reduced, _ in population:
+        zsum = lll.ZSUM[modulation]
+        assert np.abs(reduced["tinv"]).sum(axis=1).max() <= zsum
+        zmin, zmax = bounds(reduced["tinv"], ctx["layers"], modulation)
+        assert zmin.min() >= -127 and zmax.max() <= 127
+        assert np.all(zmin <= zmax)
+        n = 2 * ctx["layers"]
+        assert np.all(zmin[n:] == OMEGA[modulation][0]) and np.all(zmax[n:] == OMEGA[modulation][1])
+
+
+def test_upper_triangular_and_untouched_levels(population):
+    for ctx, real, _, _, reduced, _ in population:
+        r = reduced["r"]
+        assert not np.tril(r, -1).any()
+        assert np.all(np.diagonal(r) >= 0)
+        n = 2 * ctx["layers"]
+        assert np.array_equal(r[n:, :], real["r"][n:, :]) and np.array_equal(r[:, n:], real["r"][:, n:])
+        assert np.array_equal(reduced["q"][n:], real["q"][n:])
+        assert np.array_equal(reduced["d"][n:], real["d"][n:])
+        for i in range(16):
+            assert reduced["recip"][i] == recip(int(r[i][i]), 10, 14, 24)
+
+
+def test_reduction_never_zeroes_a_row(population):
+    for ctx, real, _, cap, reduced, _ in population:
+        n = 2 * ctx["layers"]
+        for i in range(n):
+            assert reduced["r"][i, :n].any() or not real["r"][i, :n].any(), (i, cap)
+
+
+def test_size_condition(population):
+    checked = 0
+    for ctx, _, _, _, reduced, _ in population:
+        if reduced["overflow"] or reduced["degenerate"]:
+            continue
+        r = reduced["r"].astype(np.int64)
+        n = 2 * ctx["layers"]
+        for j in range(n):
+            for k in range(j + 1, n):
+                assert abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 512 + 2, (j, k, r[j][j], r[j][k])
+        checked += 1
+    assert checked > len(population) // 2
+
+
+def test_lovasz_condition(population):
+    checked = 0
+    for ctx, _, _, _, reduced, _ in population:
+        if reduced["overflow"] or reduced["cap_reached"] or reduced["degenerate"]:
+            continue
+        r = reduced["r"].astype(np.int64)
+        for k in range(1, 2 * ctx["layers"]):
+            left = 3 * r[k - 1][k - 1] ** 2
+            assert left <= 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2) + r[k - 1][k - 1] ** 2 / 64 + 256
+        checked += 1
+    assert checked > len(population) // 4
+
+
+def residual_ratios(population, caps):
+    """(ratio, cap, swaps) of every run at the caps, leaving out OVERFLOW and saturated QR outputs."""
+    ratios = []
+    for ctx, _, _, cap, reduced, saturated in population:
+        if cap in caps and not reduced["overflow"] and not saturated:
+            ratios.append((residual_ratio(ctx, reduced), cap, reduced["swaps"]))
+    assert len(ratios) > len([run for run in population if run[3] in caps]) // 2
+    return ratios
+
+
+def test_against_double_precision(population):
+    ratios = residual_ratios(population, (0, 1, 16))
+    assert max(ratios) < (1.0,), sorted(ratios)[-5:]
+    assert max(ratios)[0] > 0
+
+
+def test_residual_check_sees_a_wrong_transform():
+    wrong = []
+    for ctx, _, _, cap, reduced, _ in build("short"):
+        if cap == 16 and reduced["swaps"] >= 3 and not reduced["overflow"]:
+            wrong.append(residual_ratio(ctx, dict(reduced, t=np.eye(16, dtype=np.int64))))
+    assert len(wrong) > 30 and min(wrong) > 1.0, (len(wrong), min(wrong))
+
+
+@pytest.mark.long
+def test_against_double_precision_long_runs(full_population):
+    ratios = residual_ratios(full_population, (255,))
+    assert max(ratios) < (1.0,), sorted(ratios)[-5:]
+
+
+def test_swaps_and_iterations(population):
+    caps = sorted({run[3] for run in population})
+    capped = {cap: 0 for cap in caps}
+    for ctx, _, _, cap, reduced, _ in population:
+        n = 2 * ctx["layers"]
+        assert reduced["swaps"] <= cap
+        assert reduced["iterations"] <= max(n - 1 + 2 * cap + 1, 0)
+        assert len(reduced["rotations"]) == reduced["swaps"]
+        if reduced["cap_reached"]:
+            assert reduced["swaps"] == cap
+            capped[cap] += 1
+    assert capped[0] > 0 and capped[1] > 0 and capped[16] > 0
+    if 255 in caps:
+        assert max(red["swaps"] for _, _, _, cap, red, _ in population if cap == 255) > 16
+
+
+def test_cap_heavy_channel_needs_more_than_cap():
+    rng = np.random.default_rng(12)
+    draws = [(channel.cap_heavy(rng, 8, 8), channel.quantize_sigma2(1e-4), 8, 8) for _ in range(12)]
+    reached = 0
+    for ctx in contexts_of(draws):
+        real = prep.real_form(ctx)
+        capped = lll.reduce(real, 8, 0, 16)
+        free = lll.reduce(real, 8, 0, 255)
+        if capped["cap_reached"]:
+            reached += 1
+            assert capped["swaps"] == 16 and free["swaps"] > 16
+    assert reached >= 9
+
+
+# REFERENCE LOOP
+
+def agrees(reduced, expected):
+    for key in ("swaps", "cap_reached", "overflow", "degenerate", "skipped"):
+        assert reduced[key] == expected[key], key
+    for key in ("r", "q", "d", "recip", "t", "tinv"):
+        assert np.array_equal(reduced[key], np.array(expected[key], dtype=np.int64)), key
+
+
+def test_agrees_with_element_loop(population):
+    for ctx, real, modulation, cap, reduced, _ in population[::5]:
+        agrees(reduced, reference_lll(real["r"], real["q"], real["d"], ctx["layers"], modulation, cap))
+
+
+def test_agrees_with_element_loop_on_random_real_forms():
+    rng = np.random.default_rng(13)
+    for trial in range(400):
+        layers = int(rng.integers(1, 9))
+        r = np.triu(rng.integers(-4000, 4000, (16, 16)))
+        np.fill_diagonal(r, rng.integers(0, 6000, 16))
+        if trial % 4 == 0:
+            r[rng.integers(0, 16)] //= 64
+        if trial % 5 == 0:
+            r[rng.integers(0, 16)] *= 8
+        if trial % 7 == 0:
+            level = rng.integers(0, 16)
+            r[level][level] = 0
+        r = np.clip(r, -32768, 32767)
+        swing = 32768 if trial % 3 == 0 else 8192
+        real = {"r": r, "q": rng.integers(-16384, 16384, (16, 32)), "d": rng.integers(-swing, swing, 16)}
+        real["recip"] = np.array([recip(int(v), 10, 14, 24) for v in np.diagonal(r)])
+        modulation = int(rng.integers(0, 4))
+        cap = int(rng.choice((0, 1, 16, 255)))
+        reduced = lll.reduce(real, layers, modulation, cap)
+        agrees(reduced, reference_lll(real["r"], real["q"], real["d"], layers, modulation, cap))
+
+
+# INVERSE SQUARE ROOT
+
+@pytest.mark.parametrize("count", [5000, pytest.param(200000, marks=pytest.mark.long)])
+def test_invsqrt_error(count):
+    rng = np.random.default_rng(14)
+    values = list(range(1 << 10, 1 << 16)) + [int(v) for v in rng.integers(1 << 10, 1 << 31, count)]
+    values += [(1 << p) + delta for p in range(10, 31) for delta in (-1, 0, 1) if (1 << p) + delta >= 1 << 10]
+    values += [1 << 31, 2 * 32768 * 32768]
+    for v in values:
+        result = lll.invsqrt(v)
+        exact = 2 ** 28 / np.sqrt(v)
+        assert abs(result - exact) <= 2 + exact * 2 ** -19, (v, result, exact)
+        assert result == inverse_sqrt(v)
+
+
+def test_invsqrt_rejects_small_input():
+    with pytest.raises(AssertionError):
+        lll.invsqrt(1023)
+
+
+# DIRECTED CASES
+
+def complex_real_form(r_complex):
+    """Real form of a complex upper-triangular code matrix (up to 8 x 8)."""
+    layers = r_complex.shape[0]
+    r_re = np.zeros((8, 8), dtype=np.int64)
+    r_im = np.zeros((8, 8), dtype=np.int64)
+    r_re[:layers, :layers] = np.real(r_complex)
+    r_im[:layers, :layers] = np.imag(r_complex)
+    for i in range(layers, 8):
+        r_re[i][i] = 1024
+    qr_out = {"r_re": r_re, "r_im": r_im, "q_re": np.zeros((8, 16), dtype=np.int64),
+              "q_im": np.zeros((8, 16), dtype=np.int64), "disp": np.zeros(16, dtype=np.int64)}
+    return prep.real_form(qr_out)
+
+
+def test_overflow_in_loop_keeps_state():
+    real = complex_real_form(np.array([[10, 4096j], [0, 2000]]))
+    reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["overflow"] and not reduced["cap_reached"] and not reduced["degenerate"]
+    assert reduced["iterations"] == 2
+    assert np.array_equal(reduced["r"], real["r"])
+    assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
+    assert np.array_equal(reduced["tinv"], np.eye(16, dtype=np.int64))
+
+
+def test_overflow_in_final_reduction_keeps_state():
+    real = complex_real_form(np.array([[10, 4096], [0, 2000]]))
+    reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["overflow"] and reduced["swaps"] == 0 and reduced["skipped"] == [1, 0]
+    assert np.array_equal(reduced["r"], real["r"])
+    assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
+
+
+def test_zero_diagonal_in_the_loop_sets_degenerate_and_goes_on():
+    real = complex_real_form(np.array([[0, 500 + 300j, 0], [0, 3000, 1400], [0, 0, 500]]))
+    reduced = lll.reduce(real, 3, 0, 16)
+    assert reduced["degenerate"] and not reduced["overflow"] and not reduced["cap_reached"]
+    assert reduced["swaps"] > 0
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
+
+
+def test_zero_diagonal_in_the_final_reduction_sets_degenerate():
+    real = complex_real_form(np.array([[0, 0, 700], [0, 2000, 0], [0, 0, 2000]]))
+    after_loop = lll.reduce(real, 3, 0, 16, final=False)
+    assert not after_loop["degenerate"] and after_loop["swaps"] == 0
+    reduced = lll.reduce(real, 3, 0, 16)
+    assert reduced["degenerate"] and not reduced["overflow"] and not reduced["cap_reached"]
+    assert same_state(reduced, after_loop)
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
+
+
+def test_zero_diagonal_with_zero_row_is_not_degenerate():
+    real = complex_real_form(np.array([[0, 0], [0, 2000]]))
+    reduced = lll.reduce(real, 2, 0, 16)
+    assert not reduced["degenerate"] and not reduced["overflow"] and reduced["swaps"] == 0
+
+
+def test_row_sum_overflow_only_for_small_limit():
+    real = complex_real_form(np.array([[1000, 20000], [0, 3000]]))
+    assert lll.reduce(real, 2, 0, 16)["overflow"] is False
+    assert lll.reduce(real, 2, 3, 16)["overflow"] is True
+
+
+def test_overflow_channel():
+    rng = np.random.default_rng(15)
+    draws = [(channel.overflow_channel(rng, ports, layers), 0, layers, ports)
+             for layers, ports in [(2, 2), (2, 4), (4, 8), (8, 16)]]
+    for ctx in contexts_of(draws):
+        reduced = lll.reduce(prep.real_form(ctx), ctx["layers"], 2, 16)
+        assert reduced["overflow"]
+
+
+def zero_column_contexts():
+    rng = np.random.default_rng(17)
+    draws = []
+    for layers, ports in [(2, 2), (2, 4), (3, 4), (4, 8), (6, 12), (8, 16)] * 2:
+        h = channel.rayleigh(rng, ports, layers)
+        h[:, int(rng.integers(0, layers))] = 0.0
+        draws.append((h, 0, layers, ports))
+    return contexts_of(draws)
+
+
+def test_zero_column_without_noise_ends_degenerate():
+    for ctx in zero_column_contexts():
+        real = prep.real_form(ctx)
+        n = 2 * ctx["layers"]
+        r = real["r"]
+        assert r[0][0] == 0 and r[1][1] == 0
+        assert r[0, 2:n].any() and r[1, 2:n].any()
+        for cap in (0, 16):
+            reduced = lll.reduce(real, ctx["layers"], 1, cap)
+            assert reduced["degenerate"], cap
+            agrees(reduced, reference_lll(r, real["q"], real["d"], ctx["layers"], 1, cap))
+
+
+@functools.lru_cache(maxsize=None)
+def equal_column_runs(caps=(16,)):
+    rng = np.random.default_rng(16)
+    draws = []
+    for layers, ports in [(2, 2), (2, 4), (2, 16), (3, 4), (8, 16)] * 12:
+        h = channel.rayleigh(rng, ports, layers)
+        h[:, 1] = h[:, 0]
+        draws.append((h, 0, layers, ports))
+    runs = []
+    for ctx in contexts_of(draws):
+        real = prep.real_form(ctx)
+        for cap in caps:
+            runs.append((ctx, real, cap, lll.reduce(real, ctx["layers"], 1, cap)))
+    return runs
+
+
+def test_equal_columns_without_noise_end_degenerate():
+    for ctx, real, _, reduced in equal_column_runs():
+        assert reduced["degenerate"]
+        for i in range(2 * ctx["layers"]):
+            assert reduced["q"][i].any()
+
+
+def test_equal_columns_without_noise_keep_nonzero_rows():
+    for ctx, real, cap, reduced in equal_column_runs((0, 1, 16, 255)):
+        n = 2 * ctx["layers"]
+        for i in range(n):
+            assert reduced["r"][i, :n].any() or not real["r"][i, :n].any(), (i, cap)
+
+
+def test_zero_rows_from_the_qr_are_flagged():
+    """The QR itself outputs zero rows for some of these channels. They must leave with a status flag."""
+    zero_row_runs = 0
+    for ctx, real, cap, reduced in equal_column_runs((0, 1, 16, 255)):
+        n = 2 * ctx["layers"]
+        if all(real["r"][i, :n].any() for i in range(n)):
+            continue
+        zero_row_runs += 1
+        assert reduced["degenerate"] or reduced["overflow"] or reduced["cap_reached"], (ctx["layers"], cap)
+    assert zero_row_runs >= 4, zero_row_runs
+
+
+def test_equal_columns_final_group_overflow_leaves_lower_groups():
+    cases = reduced_rows = 0
+    for ctx, real, cap, reduced in equal_column_runs():
+        if not reduced["skipped"] or min(reduced["skipped"]) == 0:
+            continue
+        cases += 1
+        n = 2 * ctx["layers"]
+        after_loop = lll.reduce(real, ctx["layers"], 1, cap, final=False)
+        assert reduced["overflow"] and not after_loop["overflow"]
+        for j in reduced["skipped"]:
+            assert np.array_equal(reduced["tinv"][j], after_loop["tinv"][j])
+        for j in range(min(reduced["skipped"])):
+            if j in reduced["skipped"] or reduced["r"][j][j] == 0:
+                continue
+            assert size_holds(reduced["r"], j, n), j
+            reduced_rows += not size_holds(after_loop["r"], j, n)
+    assert cases >= 3 and reduced_rows > 0, (cases, reduced_rows)
+
+
+def dft_channel(rng, layers):
+    """The first L columns of the unitary 16-point DFT times an upper-triangular matrix with large entries.
+
+    R then keeps entries near 27 above the diagonal, and rotating two such rows saturates.
+    """
+    dft = np.exp(-2j * np.pi * np.outer(np.arange(16), np.arange(layers)) / 16) / 4
+    upper = np.triu(27.0 * np.exp(2j * np.pi * rng.random((layers, layers))), 1)
+    upper += np.diag(rng.uniform(2.0, 12.0, layers))
+    h = dft @ upper
+    largest = max(np.abs(h.real).max(), np.abs(h.imag).max())
+    return h * min(1.0, 15.0 / largest)
+
+
+def rotation_saturates(r, d, k, n):
+    """Whether the swap of columns k-1 and k would saturate R or d, computed entry by entry."""
+    a, c = int(r[k - 1][k]), int(r[k][k])
+    w = inverse_sqrt(a * a + c * c)
+    cg = min(max(rnd(a * w, 14), -32768), 32767)
+    sg = min(max(rnd(c * w, 14), -32768), 32767)
+    pairs = [(int(r[k - 1][k]), int(r[k][k])), (int(r[k - 1][k - 1]), 0)]
+    pairs += [(int(r[k - 1][j]), int(r[k][j])) for j in range(k + 1, n)] + [(int(d[k - 1]), int(d[k]))]
+    values = [rnd(cg * x + sg * y, 14) for x, y in pairs] + [rnd(sg * x - cg * y, 14) for x, y in pairs]
+    return any(not -32768 <= v <= 32767 for v in values)
+
+
+def test_swap_that_saturates_is_not_made():
+    rng = np.random.default_rng(18)
+    layers = [int(rng.integers(3, 5)) for _ in range(60)]
+    draws = [(dft_channel(rng, count), channel.quantize_sigma2(1e-3), count, 16) for count in layers]
+    contexts = contexts_of(draws)
+    saturated = qr_saturates(contexts)
+    cases = 0
+    for ctx, qr_saturated in zip(contexts, saturated):
+        real = prep.real_form(ctx)
+        n = 2 * ctx["layers"]
+        after_loop = lll.reduce(real, ctx["layers"], 0, 16, final=False)
+        due = [k for k in range(1, n) if lovasz_due(after_loop["r"], k)]
+        if after_loop["cap_reached"] or not due or not rotation_saturates(after_loop["r"], after_loop["d"], due[0], n):
+            continue
+        cases += not qr_saturated
+        assert after_loop["overflow"] and not after_loop["degenerate"]
+        assert len(after_loop["rotations"]) == after_loop["swaps"]
+        stopped = lll.reduce(real, ctx["layers"], 0, after_loop["swaps"], final=False)
+        assert stopped["cap_reached"] and same_state(after_loop, stopped)
+        reduced = lll.reduce(real, ctx["layers"], 0, 16)
+        assert reduced["overflow"] and reduced["swaps"] == after_loop["swaps"]
+        agrees(reduced, reference_lll(real["r"], real["q"], real["d"], ctx["layers"], 0, 16))
+    assert cases >= 3, cases
+
+
+def test_real_form_saturates_negated_imaginary():
+    qr_out = {"r_re": np.eye(8, dtype=np.int64) * 1024, "r_im": np.zeros((8, 8), dtype=np.int64),
+              "q_re": np.zeros((8, 16), dtype=np.int64), "q_im": np.zeros((8, 16), dtype=np.int64),
+              "disp": np.arange(16)}
+    qr_out["r_im"][0][1] = -32768
+    qr_out["q_im"][2][3] = -32768
+    real = prep.real_form(qr_out)
+    assert real["r"][0][3] == 32767 and real["r"][1][2] == -32768
+    assert real["q"][4][7] == 32767 and real["q"][5][6] == -32768
+    assert real["r"][2][2] == real["r"][3][3] == 1024 and real["r"][3][2] == 0
+    assert list(real["recip"]) == [recip(1024, 10, 14, 24)] * 16
