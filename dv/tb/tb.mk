@@ -1,18 +1,43 @@
 # TOP-LEVEL TESTS
 # Include before the test list is built. A test named after a case runs the host script that the
 # model writes for it. The others are written in the testbench and named in tb_tests.svh.
+TB_MODEL_DIR := dv/model
+TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
   re_late_last ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps throughput \
   throughput_full latency_resident llr_bias
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
-TOP_TESTS ?= $(TB_OWN_TESTS) $(TB_CASES)
+TB_LONG_TESTS := throughput throughput_full
+TB_SHORT_TESTS := $(filter-out $(TB_LONG_TESTS),$(TB_OWN_TESTS) $(TB_CASES))
 
-TB_MODEL_DIR := dv/model
-TB_CASE_DIR := dv/tests/cases
-TB_CASE_OUT := $(or $(BUILD_DIR),build)/tb/cases
+# Cases named lll_* need reduction, and cases named iter_* need the iterative pass.
+TB_LR_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/lll_*.json))))
+TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.json))))
+
+# TESTS PER BUILD
+# The full build runs every test that applies to it. The two other shipped builds share most of its RTL, so
+# they run the tests of what they leave out or change (the iterative pass without reduction, the reduction
+# without the iterative pass) and a smoke set of framing, reset, register and latency tests, which keeps the
+# test command near ten minutes. The throughput runs take two to three minutes each: the full build takes
+# throughput_full, the figure of the default build, and the build without the iterative pass takes
+# throughput, whose four jobs alternate banks while reduction lengthens context preparation.
+TB_LR_TESTS := $(TB_LR_CASES) prep_paced
+TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last ch_early_last soft_reset \
+  flush_restart latency_resident invalid_descriptor
+TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) throughput_full
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) throughput
+TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
+TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
+
 TB_MODEL_SOURCES := $(wildcard $(TB_MODEL_DIR)/tgl_model/*.py)
+# $(call tb_case_out,BUILD)
+tb_case_out = $(or $(BUILD_DIR),build)/tb/$(1)/cases
+
+# $(call tb_model_flags,BUILD)
+tb_model_flags = --lr $(call build_param,$(1),LR_EN) --iter $(call build_param,$(1),ITER_EN)
 
 # Tests that replay another case under different testbench behaviour
 TB_CASE_OF_soft_reset_hold := soft_reset
@@ -20,18 +45,43 @@ TB_CASE_OF_flush_restart := soft_reset
 TB_CASE_OF_status_wait := single_layer_qpsk
 tb_case_of = $(or $(TB_CASE_OF_$(1)),$(patsubst %_backpressure,%,$(1)))
 
-$(foreach test,$(filter-out regs,$(TOP_TESTS)),\
-  $(eval run-top_$(test): $(TB_CASE_OUT)/$(call tb_case_of,$(test))/host.txt))
+# $(call tb_run,RESULT,BUILD,TEST)
+tb_run = $(call run_test,$(1),$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_params,$(call build_params,$(2))) \
+  $(call sim_random_init,$(SEED)) +case_dir=$(call tb_case_out,$(2)) +test=$(3))
 
 # A model failure leaves no host.txt, so the test fails when it cannot open its case.
-$(TB_CASE_OUT)/%/host.txt: $(TB_CASE_DIR)/%.json $(TB_MODEL_SOURCES)
-	@mkdir -p $(TB_CASE_OUT)
-	@rm -f $@
-	@cd $(TB_MODEL_DIR) && python3 -m tgl_model.top $(CURDIR)/$< --out $(CURDIR)/$(TB_CASE_OUT) \
-	  > $(CURDIR)/$(TB_CASE_OUT)/$*.log 2>&1 || { echo "model failed on case $*, see $(TB_CASE_OUT)/$*.log"; }
+# $(call tb_build_rules,BUILD)
+define tb_build_rules
+run-top_$(1)_%:
+	@$$(call tb_run,top_$(1)_$$*,$(1),$$*)
 
-.PHONY: tb-cases tb-verilator
-tb-cases: $(TB_CASES:%=$(TB_CASE_OUT)/%/host.txt)
+$(call tb_case_out,$(1))/%/host.txt: $(TB_CASE_DIR)/%.json $(TB_MODEL_SOURCES)
+	@mkdir -p $(call tb_case_out,$(1))
+	@rm -f $$@
+	@cd $(TB_MODEL_DIR) && python3 -m tgl_model.top $(CURDIR)/$$< --out $(CURDIR)/$(call tb_case_out,$(1)) \
+	  $$(call tb_model_flags,$(1)) > $(CURDIR)/$(call tb_case_out,$(1))/$$*.log 2>&1 \
+	  || { echo "model failed on case $$* for build $(1), see $(call tb_case_out,$(1))/$$*.log"; }
+endef
+$(foreach build,$(BUILD_NAMES),$(eval $(call tb_build_rules,$(build))))
+
+# A test named without a build runs on the first build of BUILDS. The mutant runs use this form.
+run-top_%:
+	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
+
+TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced
+$(foreach test,$(TB_CASE_TESTS),\
+  $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
+  $(foreach build,$(BUILD_NAMES),\
+    $(eval run-top_$(build)_$(test): $(call tb_case_out,$(build))/$(call tb_case_of,$(test))/host.txt)))
+
+.PHONY: tb-cases tb-verilator throughput-carrier
+tb-cases: $(foreach build,$(BUILDS),$(patsubst %,$(call tb_case_out,$(build))/%/host.txt,\
+  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES),$(TOP_TESTS_$(build)))))
+
+# FULL CARRIER
+# Two slots at 273 PRBs with a matrix every 336 cycles. The run is too long for CI.
+throughput-carrier: TEST_TIMEOUT = 7200
+throughput-carrier: $(BUILDS:%=run-top_%_carrier_slots)
 
 # The testbench must keep building in Verilator, which later measures coverage.
 tb-verilator:

@@ -6,6 +6,7 @@ class tb_env;
   tb_source ch;
   tb_source re;
   tb_sink sink;
+  tb_ldpc ldpc;
   tb_scoreboard scoreboard;
   tb_case tcase;
   int num_prb;
@@ -18,10 +19,11 @@ class tb_env;
   bit hold_before_soft_reset;
   bit stale_before_soft_reset;
   bit extra_backpressure;
+  bit check_apr_wait;  // STATUS must show a rescore job waiting on s_apr
   job_cg job_coverage = new();
-  longint prep_cycles[$];
-  longint ready_cycles[$];
   real throughput_mres;
+  int ch_matrix_period;  // release one matrix per this many cycles, 0 for no pacing
+  longint done_timeout = 400000;
 
   function new(virtual tb_sys_if sys, virtual tb_axil_if axil, virtual tb_axis_if ch_vif, virtual tb_axis_if re_vif,
                virtual tb_axis_if apr_vif, virtual tb_axis_if llr_vif);
@@ -34,22 +36,16 @@ class tb_env;
     scoreboard = new();
     scoreboard.re_source = re;
     sink = new(llr_vif, sys, scoreboard);
+    ldpc = new(apr_vif, llr_vif, sys, re);
   endfunction
 
   task automatic start();
     host.idle();
-
-    // The decoder model of the iterative pass will drive s_apr. Until then it stays idle.
-    apr_vif.tvalid <= 0;
-    apr_vif.tlast <= 0;
-    apr_vif.tdata <= '0;
-    apr_vif.tkeep <= '0;
-    apr_vif.tuser <= '0;
-
     fork
       ch.run();
       re.run();
       sink.run();
+      ldpc.run();
     join_none
   endtask
 
@@ -58,6 +54,7 @@ class tb_env;
     void'($value$plusargs("case_dir=%s", root));
     tcase = new({root, "/", name});
     if (!tcase.load()) return 0;
+    if (!ldpc.load(tcase.dir)) return 0;
     if (extra_backpressure) sink.backpressure(40, 5, 50, 1000);
     else if (tcase.ready_percent < 100) sink.backpressure(tcase.ready_percent, 2, 20, 300);
     else sink.backpressure(100);
@@ -70,6 +67,7 @@ class tb_env;
     sys.rst_n <= 0;
     ch.abort();
     re.abort();
+    ldpc.abort();
     host.abort();
 
     // Beats taken at the edge before rst_n is sampled low still count, so the flush waits one cycle.
@@ -105,11 +103,12 @@ class tb_env;
                    host.last_b_cycle, held, ch.holding, re.holding));
     ch.stop();
     re.stop();
+    ldpc.stop();
     wait_phase(PHASE_FLUSHING, timeout);
 
     // SOURCES DRAIN
     cycles_start = sys.cycle;
-    while (!(ch.idle() && re.idle())) begin
+    while (!(ch.idle() && re.idle() && ldpc.idle())) begin
       @(posedge sys.clk);
       if (sys.cycle - cycles_start > timeout) begin
         fail("stale stream beats were not taken while flushing");
@@ -242,8 +241,13 @@ class tb_env;
     tcase.beats_of_phase(phase, 1, beats);
     re.add(beats);
     re.stalled = measure_latency;
+    if (ch_matrix_period > 0)
+      fork
+        pace_matrices();
+      join_none
     ch.present_now();
     re.present_now();
+    ldpc.start_phase(phase, tcase.measure == "none");
     if (measure_latency) resident_contexts();
   endtask
 
@@ -262,13 +266,51 @@ class tb_env;
       if (!produced) continue;
       for (int prb = int'(push.prb[8:0]); prb < int'(push.prb[8:0] + push.prb[24:16]); prb++) begin
         wait_context(int'(push.cfg[24]), prb, CTX_READY, seen);
-        ready_cycles.push_back(seen);
       end
     end
-    foreach (ready_cycles[i])
-      if (i < ch.tlast_cycles.size()) prep_cycles.push_back(ready_cycles[i] - ch.tlast_cycles[i]);
     re.stalled = 0;
   endtask
+
+  // CHANNEL ESTIMATOR PACING
+  // Matrix n is released n periods after the phase starts, and released matrices queue while s_ch is not ready.
+  // The stall is set at the falling edge, ahead of the rising edge where the source picks its next beat.
+  task automatic pace_matrices();
+    longint start = sys.cycle;
+    ch.stalled = 0;
+    while (!ch.idle()) begin
+      int next_matrix;
+      bit between_matrices;
+      @(negedge sys.clk);
+      next_matrix = ch.tlast_cycles.size() + int'(ch.holding && ch.current.last);
+      between_matrices = ch.holding ? ch.current.last : (ch.first_cycle < 0 || ch.current.last);
+      ch.stalled = between_matrices && sys.cycle < start + longint'(next_matrix) * ch_matrix_period;
+    end
+    ch.stalled = 0;
+    report_pacing(start);
+  endtask
+
+  // A matrix whose last beat lags its release by more than the least lag was held by s_ch.
+  function automatic void report_pacing(longint start);
+    longint lag;
+    longint least = -1;
+    longint most = 0;
+    longint most_matrix = 0;
+    int held = 0;
+    foreach (ch.tlast_cycles[n]) begin
+      lag = ch.tlast_cycles[n] - (start + longint'(n) * ch_matrix_period);
+      if (least < 0 || lag < least) least = lag;
+    end
+    foreach (ch.tlast_cycles[n]) begin
+      lag = ch.tlast_cycles[n] - (start + longint'(n) * ch_matrix_period) - least;
+      if (lag > 0) held++;
+      if (lag > most) begin
+        most = lag;
+        most_matrix = n;
+      end
+    end
+    note($sformatf("s_ch pacing: %0d matrices at %0d cycles, %0d held, the longest by %0d cycles (matrix %0d)",
+                   ch.tlast_cycles.size(), ch_matrix_period, held, most, most_matrix));
+  endfunction
 
   task automatic wait_context(int bank, int prb, int state, output longint seen_cycle, input int timeout = 20000);
     logic [31:0] value;
@@ -285,18 +327,40 @@ class tb_env;
     seen_cycle = host.last_r_cycle;
   endtask
 
-  task automatic wait_done(longint timeout = 400000);
+  // Polls STATUS while the decoder model holds a rescore job's a priori LLRs back.
+  task automatic apr_wait_status(int timeout = 100000);
+    logic [31:0] status;
     longint cycles_start = sys.cycle;
-    while (scoreboard.expected.size() > 0 || !ch.idle() || !re.idle()) begin
+    while (!ldpc.decoding) begin
       @(posedge sys.clk);
       if (sys.cycle - cycles_start > timeout) begin
-        fail($sformatf("phase %0d: %0d m_llr beats missing, s_ch %0d and s_re %0d beats unsent after %0d cycles",
-                       phase, scoreboard.expected.size(), ch.queue.size() + ch.holding,
-                       re.queue.size() + re.holding, timeout));
+        fail("the decoder model never held a rescore job back");
+        return;
+      end
+    end
+    host.status(status);
+    note($sformatf("STATUS 0x%08h while the decoder holds its a priori LLRs", status));
+    if (!ldpc.decoding) fail("the decoding time ended before STATUS was read");
+    else if (int'(status[6:4]) != 3)
+      fail($sformatf("STATUS waits on %0d with a rescore job short of its a priori LLRs, expected 3 (s_apr)",
+                     status[6:4]));
+  endtask
+
+  task automatic wait_done(longint timeout = 400000);
+    longint cycles_start = sys.cycle;
+    if (check_apr_wait) apr_wait_status();
+    while (scoreboard.expected.size() > 0 || !ch.idle() || !re.idle() || !ldpc.idle()) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf({"phase %0d: %0d m_llr beats missing, s_ch %0d, s_re %0d and s_apr %0d beats unsent, ",
+                        "%0d rescore jobs unreleased after %0d cycles"}, phase, scoreboard.expected.size(),
+                       ch.queue.size() + ch.holding, re.queue.size() + re.holding, ldpc.queue.size() + ldpc.holding,
+                       ldpc.pending, timeout));
         return;
       end
     end
     if (tcase.measure == "throughput") measure_throughput();
+    if (tcase.measure == "rescore") ldpc.report_rate(phase);
   endtask
 
   task automatic wait_phase_beats(longint count, longint timeout = 400000);
@@ -318,7 +382,7 @@ class tb_env;
         "W": command_write(command.arg0[11:0], command.arg1);
         "R": command_read(command.arg0[11:0], command.arg1, command.arg2);
         "PHASE": start_phase(int'(command.arg0));
-        "WAIT_DONE": wait_done();
+        "WAIT_DONE": wait_done(done_timeout);
         "WAIT_BEATS": wait_phase_beats(longint'(command.arg0));
         "SOFT_RESET": soft_reset();
         "HARD_RESET": begin
@@ -386,12 +450,9 @@ class tb_env;
   function automatic void report();
     if (tcase.measure == "latency") begin
       real mean = scoreboard.latency_count > 0 ? scoreboard.latency_sum / scoreboard.latency_count : 0.0;
-      longint prep_max = 0;
-      foreach (prep_cycles[i]) if (prep_cycles[i] > prep_max) prep_max = prep_cycles[i];
       $display("FIGURE latency_max_cycles=%0d", scoreboard.latency_max);
       $display("FIGURE latency_mean_cycles=%.1f", mean);
       $display("FIGURE latency_res=%0d", scoreboard.latency_count);
-      $display("FIGURE ctx_prep_max_cycles=%0d", prep_max);
       if (ch.tlast_cycles.size() > 1) begin
         real interval = real'(ch.tlast_cycles[$] - ch.tlast_cycles[0]) / (ch.tlast_cycles.size() - 1);
         $display("FIGURE matrix_interval_cycles=%.1f", interval);
@@ -403,8 +464,6 @@ class tb_env;
       if (scoreboard.latency_over > 0)
         fail($sformatf("%0d REs took more than %0d cycles, the longest %0d", scoreboard.latency_over,
                        TARGET_LATENCY, scoreboard.latency_max));
-      if (prep_max > TARGET_CTX_PREP)
-        fail($sformatf("a context took up to %0d cycles from its last s_ch beat to READY", prep_max));
     end
     if (tcase.measure == "throughput" && throughput_mres == 0.0) fail("throughput was never measured");
   endfunction

@@ -21,6 +21,12 @@ class tb_tests;
         script("soft_reset");
       end
       "status_wait": status_wait();
+      "carrier_slots": carrier_slots();
+      "prep_paced": prep_paced();
+      "iter_status_wait": begin
+        env.check_apr_wait = 1;
+        script("iter_status_wait");
+      end
       default: begin
         if (name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure") begin
           env.extra_backpressure = 1;
@@ -33,6 +39,28 @@ class tb_tests;
   task automatic script(string case_name);
     if (!env.load_case(case_name)) return;
     env.run_script();
+  endtask
+
+  // FULL CARRIER
+  // The channel estimator delivers one matrix per target interval over both slots. s_re sends whenever it is
+  // ready, and m_llr is never held.
+  task automatic carrier_slots();
+    env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
+    env.done_timeout = 2000000;
+    script("carrier_slots");
+    foreach (env.scoreboard.job_last_cycle[job])
+      note($sformatf("carrier: job %0d left m_llr at cycle %0d", job, env.scoreboard.job_last_cycle[job]));
+    if (env.throughput_mres > 0.0) begin
+      $display("FIGURE carrier_cycles_per_re %.3f", CLOCK_MHZ / env.throughput_mres);
+      $display("FIGURE carrier_mres_per_s %.2f", env.throughput_mres);
+    end
+  endtask
+
+  // PACED CONTEXT PREPARATION
+  // Matrices that need many swaps arrive at the target interval, so every context is timed against the limit.
+  task automatic prep_paced();
+    env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
+    script("prep_paced");
   endtask
 
   // WAIT STATUS

@@ -73,6 +73,37 @@ module tb_top;
     .JOB_DEPTH(JOB_DEPTH_P)
   ) u_job_checker (.*);
 
+  // REDUCED CONTEXTS
+  // Bound rather than connected by hierarchical names, which Verilator cannot take for interface
+  // ports. The monitor checks only where LR_EN is set.
+  bind tgl_top tb_prep_monitor #(.ENABLE(LR_EN)) u_prep_monitor (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dp_reset(ctl.dp_reset),
+    .mat(mat),
+    .prep_in(prep_qr),
+    .prep_out(prep),
+    .extension_valid(1'b0),
+    .extension('0),
+    .checked(),
+    .failed()
+  );
+
+  // CONTEXT PREPARATION TIME
+  tb_prep_timer #(
+    .LIMIT(TARGET_CTX_PREP)
+  ) u_prep_timer (
+    .clk(clk),
+    .rst_n(sys_if.rst_n),
+    .cycle(sys_if.cycle),
+    .ch_tvalid(ch_if.tvalid),
+    .ch_tready(ch_if.tready),
+    .ch_tlast(ch_if.tlast),
+    .dp_reset(dut.ctl.dp_reset),
+    .flush(dut.ctl.flush),
+    .ctx_ready(dut.evt.ctx_ready)
+  );
+
   // CYCLE COUNT AND WATCHDOG
   int watchdog_cycles = 20000;
   longint timeout_cycles = 2000000;
@@ -121,6 +152,7 @@ module tb_top;
     else tests.run(test_name);
 
     env.scoreboard.final_check();
+    u_prep_timer.report(env.ch_matrix_period >= TARGET_MATRIX_INTERVAL);
     note($sformatf("sink: m_llr held for %0d cycles", env.sink.stall_cycles));
     repeat (10) @(posedge clk);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
