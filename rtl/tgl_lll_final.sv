@@ -223,6 +223,7 @@ module tgl_lll_final
         for (int col = 0; col < DIM; col++) begin
           if (row < col)
             f4_r_new[row][col] <= rsum_t'(r_now[row][col]) - f3_mu[col] * f3_col_r[row];
+          else f4_r_new[row][col] <= '0;
           f4_t_new[row][col] <= tsum_t'(t_now[row][col]) - f3_mu[col] * f3_col_t[row];
           f4_tinv_prod[row][col] <= f3_mu[row] * tinv_now[row][col];
         end
