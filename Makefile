@@ -43,7 +43,7 @@ include dv/unit/lll/unit.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
 
-MODEL_TESTS ?= model accuracy
+MODEL_TESTS ?= model accuracy rescore_ber
 TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
 
 # LIBRARIES
@@ -138,6 +138,14 @@ model-full:
 
 run-accuracy:
 	@$(call run_script,accuracy,cd dv/model && python3 accuracy.py --mode quick)
+
+# BER after rescoring must fall as the a priori LLRs grow more reliable.
+run-rescore_ber:
+	@$(call run_script,rescore_ber,cd dv/model && python3 rescore_ber.py --mode quick)
+
+.PHONY: rescore-ber-full
+rescore-ber-full:
+	cd dv/model && python3 rescore_ber.py --mode full
 
 .PHONY: accuracy-full
 accuracy-full:
