@@ -135,7 +135,7 @@ module tgl_egress_sva
         job_open <= !tlast;
         open_tag <= tuser[TAG_W-1:0];
         second   <= !head_end;
-        if (head_end) job_flag <= exp_tlast ? 1'b0 : job_flag || head_flag;
+        if (head_end) job_flag <= exp_tlast ? 1'b0 : job_flag || (head_flag && !out_source);
       end
     end
   end
@@ -217,7 +217,7 @@ bind tgl_egress tgl_egress_sva #(
     .rescored_take(take_rescored),
     .beat_rescore(beat_rescore),
     .res_sb     (take_rescored ? rescored.sb : res.sb),
-    .res_end_flag(take_rescored && rescored.job_error),
+    .res_end_flag(take_rescored ? rescored.job_error : res.sb.job_error),
     .res_packed (in_packed),
     .res_bytes  (in_bytes),
     .give       (credit.give),

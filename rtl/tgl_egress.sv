@@ -134,7 +134,7 @@ module tgl_egress
           rescore: take_rescored,
           tag: in_sb.tag,
           flag: in_sb.error || in_sb.erasure,
-          end_flag: take_rescored && rescored.job_error,
+          end_flag: take_rescored ? rescored.job_error : res.sb.job_error,
           last_of_job: in_sb.last_of_job,
           bytes: in_bytes
       };
@@ -363,8 +363,9 @@ module tgl_egress
     end else begin
       if (load_re || closing_load) m_llr_tvalid_q <= 1'b1;
       else if (handshake) m_llr_tvalid_q <= 1'b0;
+      // A rescored RE's flag comes from its window entry, not from this job's streams.
       if (load_re && hold_end)
-        job_error <= hold_meta.last_of_job ? 1'b0 : job_error || hold_meta.flag;
+        job_error <= hold_meta.last_of_job ? 1'b0 : job_error || (hold_meta.flag && !hold_meta.rescore);
     end
   end
 

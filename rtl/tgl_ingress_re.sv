@@ -194,8 +194,8 @@ module tgl_ingress_re
     localparam int STORE_COUNT_W = $clog2(JOB_DEPTH * WINDOW_RES) + 1;
 
     typedef struct packed {
-      logic [WIN_W:0] first;
-      logic [WIN_W:0] past;   // one past the last entry, at most 2,048
+      logic [WIN_W-1:0] first;
+      logic [WIN_W:0]   count;  // 1 to 2,048
     } range_t;
 
     if ((RSC_JOBS & (RSC_JOBS - 1)) != 0) begin : g_rsc_jobs_check
@@ -224,17 +224,24 @@ module tgl_ingress_re
     assign windowed = (job.desc.pass == PASS_STORE) || (job.desc.pass == PASS_RESCORE);
     assign at_pointer = job.valid && !gen_active && windowed && !job.advance && !job_take;
     assign prb_symbols = RE_IDX_W'(job.desc.prb_count) * RE_IDX_W'(job.desc.symbols);
-    assign job_range.first = (WIN_W + 1)'(job.desc.win_base);
-    assign job_range.past = (WIN_W + 1)'(job.desc.win_base) + (WIN_W + 1)'(count_q);
+    assign job_range.first = job.desc.win_base;
+    assign job_range.count = (WIN_W + 1)'(count_q);
     assign range_room = range_count != RSC_CNT_W'(RSC_JOBS);
     assign handover = rsc.valid && rsc.ready;
 
+    // Ranges wrap at 2,048, so each one is compared by its distance from the other's start.
     always_comb begin
       overlap = 1'b0;
       for (int index = 0; index < RSC_JOBS; index++) begin
+        range_t             held;
+        logic   [WIN_W-1:0] held_ahead;  // held start past the job start, modulo 2,048
+        logic   [WIN_W-1:0] job_ahead;
+        held = ranges[RSC_PTR_W'(range_rd+RSC_PTR_W'(index))];
+        held_ahead = held.first - job_range.first;
+        job_ahead = job_range.first - held.first;
         if ((RSC_CNT_W'(index) < range_count)
-            && (job_range.first < ranges[RSC_PTR_W'(range_rd + RSC_PTR_W'(index))].past)
-            && (ranges[RSC_PTR_W'(range_rd + RSC_PTR_W'(index))].first < job_range.past)) begin
+            && (((WIN_W + 1)'(held_ahead) < job_range.count)
+            || ((WIN_W + 1)'(job_ahead) < held.count))) begin
           overlap = 1'b1;
         end
       end
@@ -282,6 +289,8 @@ module tgl_ingress_re
     assign rsc.tag = job.desc.tag;
     assign rsc.win_base = job.desc.win_base;
     assign rsc.count = (WIN_W + 1)'(count_q);
+    assign rsc.layers = job.desc.layers;
+    assign rsc.modulation = job.desc.modulation;
     assign rsc.store_mark = store_total;
   end else begin : g_no_iter
     logic unused_rsc;
@@ -292,6 +301,8 @@ module tgl_ingress_re
     assign rsc.tag = '0;
     assign rsc.win_base = '0;
     assign rsc.count = '0;
+    assign rsc.layers = '0;
+    assign rsc.modulation = MOD_QPSK;
     assign rsc.store_mark = '0;
     assign unused_rsc = ^{rsc.ready, rsc.done};
   end
@@ -366,8 +377,7 @@ module tgl_ingress_re
       end else begin
         fifo_push = 1'b1;
         if (job_last_re) begin
-          bind_error = !s_re_tlast;
-          bind_late  = !s_re_tlast;
+          bind_late = !s_re_tlast;
         end else begin
           bind_early = s_re_tlast;
         end
@@ -395,6 +405,7 @@ module tgl_ingress_re
         last_of_job: job_last_re,
         erasure: bind_erasure,
         error: bind_error,
+        job_error: bind_late,
         layers: bind_run.layers,
         ports: bind_run.ports,
         modulation: bind_run.modulation,

@@ -35,15 +35,30 @@ module tgl_iter
     mod_e                          modulation;
     logic [K_W-1:0]                k;
     logic                          erasure;
+    logic                          error;       // the RE's matrix had a framing error
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
+
+  // Entry as queued for rescoring, shape checked against the descriptor
+  typedef struct packed {
+    logic [MAX_K-1:0]              cand_valid;
+    logic [MAX_K-1:0][LABEL_W-1:0] bits;
+    logic [MAX_K-1:0][DELTA_W-1:0] delta;
+    logic [LLR_SCALE_W-1:0]        scale;
+    logic [PERM_W-1:0]             perm;
+    logic [K_W-1:0]                k;
+    logic                          refused;     // LLR 0 and tuser[8]
+    logic                          error;
+  } queued_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0]        slot;
     logic [TAG_W-1:0]         tag;
     logic [WIN_W-1:0]         win_base;
     logic [WIN_W:0]           count;
+    logic [LAYER_W-1:0]       layers;
+    mod_e                     modulation;
     logic [STORE_COUNT_W-1:0] store_mark;
   } job_t;
 
@@ -52,6 +67,8 @@ module tgl_iter
     logic [TAG_W-1:0]    tag;
     logic [RE_IDX_W-1:0] re_index;
     logic [WIN_W-1:0]    win_addr;
+    logic [LAYER_W-1:0]  layers;
+    mod_e                modulation;
     logic                last_of_job;
   } read_meta_t;
 
@@ -76,14 +93,19 @@ module tgl_iter
   logic   [        WIN_W-1:0] write_addr;
   entry_t                     write_entry;
   logic   [STORE_COUNT_W-1:0] store_written;
+  logic   [   WINDOW_RES-1:0] entry_written;  // valid bit of every window entry
 
   always_ff @(posedge clk) begin
     if (reset) begin
       write_valid   <= 1'b0;
       store_written <= '0;
+      entry_written <= '0;
     end else begin
       write_valid <= store.valid && (store.sb.pass == PASS_STORE);
-      if (write_valid) store_written <= store_written + 1'b1;
+      if (write_valid) begin
+        store_written <= store_written + 1'b1;
+        entry_written[write_addr] <= 1'b1;
+      end
     end
   end
 
@@ -99,7 +121,8 @@ module tgl_iter
           layers: store.sb.layers,
           modulation: store.sb.modulation,
           k: store.sb.k,
-          erasure: store.sb.erasure
+          erasure: store.sb.erasure,
+          error: store.sb.error && !store.sb.erasure
       };
     end
   end
@@ -136,6 +159,8 @@ module tgl_iter
           tag: rsc.tag,
           win_base: rsc.win_base,
           count: rsc.count,
+          layers: rsc.layers,
+          modulation: rsc.modulation,
           store_mark: rsc.store_mark
       };
     end
@@ -152,6 +177,7 @@ module tgl_iter
   logic                           read_go;
   logic                           read_q;
   read_meta_t                     read_meta;
+  logic                           read_written;  // valid bit of the entry being read
   logic       [  ENTRY_CNT_W-1:0] entry_used;  // reads issued and not yet rescored
   logic                           issue;
 
@@ -183,14 +209,18 @@ module tgl_iter
           tag: head_job.tag,
           re_index: RE_IDX_W'(read_index),
           win_addr: read_addr,
+          layers: head_job.layers,
+          modulation: head_job.modulation,
           last_of_job: read_last
       };
+      read_written <= entry_written[read_addr];
     end
   end
 
   // WINDOW
-  logic   [ENTRY_W-1:0] window_rdata;
-  entry_t               read_entry;
+  logic    [ENTRY_W-1:0] window_rdata;
+  entry_t                read_entry;
+  queued_t               queued_entry;
 
   tgl_ram_sp #(
       .DEPTH(WINDOW_RES),
@@ -206,24 +236,43 @@ module tgl_iter
 
   assign read_entry = window_rdata;
 
+  // An entry that was never written, holds an erasure or has another shape than the descriptor is
+  // refused. It leaves like an erasure, with LLR 0 and tuser[8], whatever its list holds.
+  always_comb begin
+    queued_entry = '{
+        cand_valid: read_entry.cand_valid,
+        bits: read_entry.bits,
+        delta: read_entry.delta,
+        scale: read_entry.scale,
+        perm: read_entry.perm,
+        k: read_entry.k,
+        refused: 1'b0,
+        error: read_entry.error
+    };
+    if (!read_written || read_entry.erasure || (read_entry.layers != read_meta.layers)
+        || (read_entry.modulation != read_meta.modulation)) begin
+      queued_entry.refused = 1'b1;
+      queued_entry.error   = 1'b0;
+    end
+  end
+
   // ENTRY QUEUE AND A PRIORI REQUESTS
-  entry_t                       entry_q     [ENTRY_DEPTH];
+  queued_t                      entry_q     [ENTRY_DEPTH];
   read_meta_t                   entry_meta_q[ENTRY_DEPTH];
   logic       [ENTRY_PTR_W-1:0] entry_wr;
   logic       [ENTRY_PTR_W-1:0] entry_rd;
   logic       [ENTRY_CNT_W-1:0] entry_count;
   logic                         entry_valid;
-  entry_t                       entry_head;
+  queued_t                      entry_head;
   read_meta_t                   meta_head;
   logic       [    BYTES_W-1:0] read_bytes;
 
   always_comb begin
-    case (read_entry.modulation)
-      MOD_QPSK: read_bytes = BYTES_W'(read_entry.layers) << 1;
-      MOD_QAM16: read_bytes = BYTES_W'(read_entry.layers) << 2;
-      MOD_QAM64:
-      read_bytes = (BYTES_W'(read_entry.layers) << 2) + (BYTES_W'(read_entry.layers) << 1);
-      default: read_bytes = BYTES_W'(read_entry.layers) << 3;
+    case (read_meta.modulation)
+      MOD_QPSK: read_bytes = BYTES_W'(read_meta.layers) << 1;
+      MOD_QAM16: read_bytes = BYTES_W'(read_meta.layers) << 2;
+      MOD_QAM64: read_bytes = (BYTES_W'(read_meta.layers) << 2) + (BYTES_W'(read_meta.layers) << 1);
+      default: read_bytes = BYTES_W'(read_meta.layers) << 3;
     endcase
   end
 
@@ -245,7 +294,7 @@ module tgl_iter
 
   always_ff @(posedge clk) begin
     if (read_q) begin
-      entry_q[entry_wr] <= read_entry;
+      entry_q[entry_wr] <= queued_entry;
       entry_meta_q[entry_wr] <= read_meta;
     end
   end
@@ -262,7 +311,7 @@ module tgl_iter
 
   assign issue = entry_valid && apr.rsp_valid && (out_used != OUT_CNT_W'(OUT_DEPTH));
   assign apr.rsp_ready = issue;
-  assign issue_erased = entry_head.erasure || apr.rsp_missing;
+  assign issue_erased = entry_head.refused || apr.rsp_missing;
 
   always_comb begin
     issue_side.perm = entry_head.perm;
@@ -278,10 +327,11 @@ module tgl_iter
         first_of_run: 1'b0,
         last_of_job: meta_head.last_of_job,
         erasure: issue_erased,
-        error: 1'b0,
-        layers: entry_head.layers,
+        error: entry_head.error,
+        job_error: 1'b0,
+        layers: meta_head.layers,
         ports: '0,
-        modulation: entry_head.modulation,
+        modulation: meta_head.modulation,
         k: entry_head.k,
         pass: PASS_RESCORE,
         win_addr: meta_head.win_addr
@@ -310,8 +360,8 @@ module tgl_iter
       .in_delta     (entry_head.delta),
       .in_scale     (entry_head.scale),
       .in_perm      (entry_head.perm),
-      .in_layers    (entry_head.layers),
-      .in_modulation(entry_head.modulation),
+      .in_layers    (meta_head.layers),
+      .in_modulation(meta_head.modulation),
       .in_apr       (apr.rsp_llr),
       .in_erased    (issue_erased),
       .in_side      (issue_side),
@@ -321,11 +371,11 @@ module tgl_iter
   );
 
   // OUTPUT QUEUE
-  side_t                                  out_side_q[OUT_DEPTH];
-  logic  [MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q [OUT_DEPTH];
-  logic  [ OUT_PTR_W-1:0]                 out_wr;
-  logic  [ OUT_PTR_W-1:0]                 out_rd;
-  logic  [ OUT_CNT_W-1:0]                 out_count;
+  side_t out_side_q[OUT_DEPTH];
+  logic [OUT_DEPTH-1:0][MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q;  // packed, so it stays in flops
+  logic [OUT_PTR_W-1:0] out_wr;
+  logic [OUT_PTR_W-1:0] out_rd;
+  logic [OUT_CNT_W-1:0] out_count;
 
   assign out_pop = res.valid && res.ready;
   assign res.valid = out_count != '0;

@@ -18,6 +18,8 @@ module tgl_iter_check
     input logic   [                             SLOT_W-1:0] rsc_slot,
     input logic   [                              WIN_W-1:0] rsc_win_base,
     input logic   [                                WIN_W:0] rsc_count,
+    input logic   [                            LAYER_W-1:0] rsc_layers,
+    input mod_e                                             rsc_modulation,
     input logic   [                      STORE_COUNT_W-1:0] rsc_store_mark,
     input logic                                             rsc_done,
     input logic                                             apr_req_valid,
@@ -32,6 +34,7 @@ module tgl_iter_check
     input logic                           write_valid,
     input logic [              WIN_W-1:0] write_addr,
     input logic [      STORE_COUNT_W-1:0] store_written,
+    input logic [         WINDOW_RES-1:0] entry_written,
     input logic                           read_go,
     input logic [                WIN_W:0] read_index,
     input logic [     $clog2(RSC_JOBS):0] job_count,
@@ -55,6 +58,8 @@ module tgl_iter_check
   logic [          WIN_W:0] track_count                                  [TRACK];
   logic [STORE_COUNT_W-1:0] track_mark                                   [TRACK];
   logic [       SLOT_W-1:0] track_slot                                   [TRACK];
+  logic [      LAYER_W-1:0] track_layers                                 [TRACK];
+  mod_e                     track_modulation                             [TRACK];
   logic [      TRACK_W-1:0] push_ptr;
   logic [      TRACK_W-1:0] read_ptr;  // job whose reads are in progress
   logic [      TRACK_W-1:0] out_ptr;  // job whose REs leave next
@@ -86,10 +91,12 @@ module tgl_iter_check
 
   always_ff @(posedge clk) begin
     if (rsc_valid && rsc_ready) begin
-      track_base[push_ptr]  <= rsc_win_base;
+      track_base[push_ptr] <= rsc_win_base;
       track_count[push_ptr] <= rsc_count;
-      track_mark[push_ptr]  <= rsc_store_mark;
-      track_slot[push_ptr]  <= rsc_slot;
+      track_mark[push_ptr] <= rsc_store_mark;
+      track_slot[push_ptr] <= rsc_slot;
+      track_layers[push_ptr] <= rsc_layers;
+      track_modulation[push_ptr] <= rsc_modulation;
     end
   end
 
@@ -119,13 +126,13 @@ module tgl_iter_check
       logic [      TRACK_W-1:0] job;
       logic [STORE_COUNT_W-1:0] lead;
       int                       first;
-      int                       past;
+      int                       left;
       job   = TRACK_W'(read_ptr + TRACK_W'(index));
       lead  = store_written - track_mark[job];
       first = int'(track_base[job]) + ((index == 0) ? int'(read_index) : 0);
-      past  = int'(track_base[job]) + int'(track_count[job]);
+      left  = int'(track_count[job]) - ((index == 0) ? int'(read_index) : 0);
       if (TRACK_W'(index) < TRACK_W'(push_ptr - read_ptr) && !lead[STORE_COUNT_W-1]
-          && int'(write_addr) >= first && int'(write_addr) < past) begin
+          && ((int'(write_addr) - first) & (WINDOW_RES - 1)) < left) begin
         clobber = 1'b1;
       end
     end
@@ -160,7 +167,7 @@ module tgl_iter_check
   // HANDSHAKES
   assert property (@(posedge clk) disable iff (reset)
       rsc_valid && !rsc_ready |=> rsc_valid && $stable(
-      {rsc_slot, rsc_win_base, rsc_count, rsc_store_mark}
+      {rsc_slot, rsc_win_base, rsc_count, rsc_layers, rsc_modulation, rsc_store_mark}
   ))
   else $error("rescore job withdrawn or changed before it was taken");
 
@@ -191,11 +198,21 @@ module tgl_iter_check
         res_sb.slot
     );
 
+  assert property (@(posedge clk) disable iff (reset) res_valid |-> handed != '0 &&
+      res_sb.layers == track_layers[out_ptr] && res_sb.modulation == track_modulation[out_ptr])
+  else $error("rescored RE of slot %0d not in the shape of its descriptor", res_sb.slot);
+
+  // VALID BITS
+  assert property (@(posedge clk) reset |=> entry_written == '0)
+  else $error("window valid bits not cleared by the reset");
+
   // COVERAGE
   cover property (@(posedge clk) rsc_valid && !read_go && job_count != '0 && read_lead[STORE_COUNT_W-1]);
   cover property (@(posedge clk) write_valid && job_count != '0);
   cover property (@(posedge clk) res_valid && !res_ready);
   cover property (@(posedge clk) 32'(job_count) == RSC_JOBS);
+  cover property (@(posedge clk) res_valid && res_sb.erasure && !res_sb.last_of_job);
+  cover property (@(posedge clk) res_valid && res_sb.error && !res_sb.erasure);
 
 endmodule
 
@@ -214,6 +231,8 @@ bind tgl_iter tgl_iter_check #(
     .rsc_slot      (rsc.slot),
     .rsc_win_base  (rsc.win_base),
     .rsc_count     (rsc.count),
+    .rsc_layers    (rsc.layers),
+    .rsc_modulation(rsc.modulation),
     .rsc_store_mark(rsc.store_mark),
     .rsc_done      (rsc.done),
     .apr_req_valid (apr.req_valid),
@@ -227,6 +246,7 @@ bind tgl_iter tgl_iter_check #(
     .write_valid   (write_valid),
     .write_addr    (write_addr),
     .store_written (store_written),
+    .entry_written (entry_written),
     .read_go       (read_go),
     .read_index    (read_index),
     .job_count     (job_count),

@@ -127,6 +127,7 @@ package tgl_pkg;
     logic                last_of_job;
     logic                erasure;
     logic                error;
+    logic                job_error;  // framing error flagged on the job's last beat only
     logic [LAYER_W-1:0]  layers;
     logic [PORT_W-1:0]   ports;
     mod_e                modulation;

@@ -2,40 +2,40 @@
 module tgl_regs
   import tgl_pkg::*;
 #(
-  parameter bit LR_EN = 1'b1,
-  parameter bit ITER_EN = 1'b1,
-  parameter int NUM_PRB_P = NUM_PRB,
-  parameter int JOB_DEPTH_P = JOB_DEPTH,
-  parameter int WINDOW_RES_P = WINDOW_RES,
-  parameter int JOB_CLIENTS = 3
+    parameter bit LR_EN = 1'b1,
+    parameter bit ITER_EN = 1'b1,
+    parameter int NUM_PRB_P = NUM_PRB,
+    parameter int JOB_DEPTH_P = JOB_DEPTH,
+    parameter int WINDOW_RES_P = WINDOW_RES,
+    parameter int JOB_CLIENTS = 3
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AXI4-LITE
-  input  logic                 s_axil_awvalid,
-  output logic                 s_axil_awready,
-  input  logic [AXIL_AW-1:0]   s_axil_awaddr,
-  input  logic                 s_axil_wvalid,
-  output logic                 s_axil_wready,
-  input  logic [AXIL_DW-1:0]   s_axil_wdata,
-  input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
-  output logic                 s_axil_bvalid,
-  input  logic                 s_axil_bready,
-  output logic [1:0]           s_axil_bresp,
-  input  logic                 s_axil_arvalid,
-  output logic                 s_axil_arready,
-  input  logic [AXIL_AW-1:0]   s_axil_araddr,
-  output logic                 s_axil_rvalid,
-  input  logic                 s_axil_rready,
-  output logic [AXIL_DW-1:0]   s_axil_rdata,
-  output logic [1:0]           s_axil_rresp,
-  output logic                 irq,
+    // AXI4-LITE
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [  AXIL_AW-1:0] s_axil_awaddr,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [  AXIL_DW-1:0] s_axil_wdata,
+    input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [  AXIL_AW-1:0] s_axil_araddr,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [  AXIL_DW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+    output logic                 irq,
 
-  tgl_job_if.server            job[JOB_CLIENTS],
-  tgl_ctl_if.regs              ctl,
-  tgl_evt_if.regs              evt,
-  tgl_rb_if.regs               rb
+    tgl_job_if.server job[JOB_CLIENTS],
+    tgl_ctl_if.regs   ctl,
+    tgl_evt_if.regs   evt,
+    tgl_rb_if.regs    rb
 );
 
   // REGISTER OFFSETS
@@ -104,27 +104,27 @@ module tgl_regs
   localparam logic [31:0] MASK_IRQ_EVT_EN = 32'h0000_0001;
   localparam logic [31:0] MASK_CTX_ADDR = 32'h0FFF_F3FF;
 
-  logic [31:0] reg_job_prb;
-  logic [31:0] reg_job_cfg;
-  logic [31:0] reg_job_lll;
-  logic [31:0] reg_job_win;
-  logic [31:0] reg_job_tag;
-  logic [31:0] reg_irq_err_en;
-  logic [31:0] reg_irq_evt_en;
-  logic [31:0] ctx_addr;
+  logic [          31:0] reg_job_prb;
+  logic [          31:0] reg_job_cfg;
+  logic [          31:0] reg_job_lll;
+  logic [          31:0] reg_job_win;
+  logic [          31:0] reg_job_tag;
+  logic [          31:0] reg_irq_err_en;
+  logic [          31:0] reg_irq_evt_en;
+  logic [          31:0] ctx_addr;
 
-  logic [PRB_W-1:0]   job_first_prb;
-  logic [PRB_W-1:0]   job_prb_count;
-  logic [LAYER_W-1:0] job_layers;
-  logic [PORT_W-1:0]  job_ports;
-  logic [1:0]         job_modulation;
-  logic [K_W-1:0]     job_k;
-  logic [1:0]         job_pass;
-  logic               job_bank;
-  logic [SYM_W-1:0]   job_symbols;
-  logic [CAP_W-1:0]   job_swap_cap;
-  logic [WIN_W-1:0]   job_win_base;
-  logic [TAG_W-1:0]   job_tag;
+  logic [     PRB_W-1:0] job_first_prb;
+  logic [     PRB_W-1:0] job_prb_count;
+  logic [   LAYER_W-1:0] job_layers;
+  logic [    PORT_W-1:0] job_ports;
+  logic [           1:0] job_modulation;
+  logic [       K_W-1:0] job_k;
+  logic [           1:0] job_pass;
+  logic                  job_bank;
+  logic [     SYM_W-1:0] job_symbols;
+  logic [     CAP_W-1:0] job_swap_cap;
+  logic [     WIN_W-1:0] job_win_base;
+  logic [     TAG_W-1:0] job_tag;
   logic [ERROR_BITS-1:0] irq_err_en;
   logic [EVENT_BITS-1:0] irq_evt_en;
 
@@ -146,25 +146,25 @@ module tgl_regs
   // STATUS REGISTERS
   logic [ERROR_BITS-1:0] error_bits;
   logic [EVENT_BITS-1:0] event_bits;
-  logic [31:0]        count_re_in;
-  logic [31:0]        count_re_out;
-  logic [31:0]        count_matrix;
-  logic [31:0]        count_job_done;
-  logic [31:0]        count_lll_cap;
-  logic [SLOT_W-1:0]  last_slot;
-  logic               last_slot_valid;
+  logic [          31:0] count_re_in;
+  logic [          31:0] count_re_out;
+  logic [          31:0] count_matrix;
+  logic [          31:0] count_job_done;
+  logic [          31:0] count_lll_cap;
+  logic [    SLOT_W-1:0] last_slot;
+  logic                  last_slot_valid;
 
   // WRITE CHANNEL
-  logic               aw_held;
-  logic               bvalid_q;
-  logic [AXIL_AW-1:0] aw_addr;
-  logic               w_held;
-  logic [AXIL_DW-1:0] w_data;
-  logic [AXIL_DW/8-1:0] w_strb;
-  logic               write_fire;
-  logic [AXIL_AW-1:0] write_addr;
-  logic [31:0]        write_mask;
-  logic               write_known;
+  logic                  aw_held;
+  logic                  bvalid_q;
+  logic [   AXIL_AW-1:0] aw_addr;
+  logic                  w_held;
+  logic [   AXIL_DW-1:0] w_data;
+  logic [ AXIL_DW/8-1:0] w_strb;
+  logic                  write_fire;
+  logic [   AXIL_AW-1:0] write_addr;
+  logic [          31:0] write_mask;
+  logic                  write_known;
 
   assign s_axil_awready = rst_n && !aw_held;
   assign s_axil_wready = rst_n && !w_held;
@@ -185,12 +185,11 @@ module tgl_regs
     case (write_addr)
       ADDR_CTRL, ADDR_ERROR, ADDR_EVENT, ADDR_IRQ_ERR_EN, ADDR_IRQ_EVT_EN, ADDR_JOB_PRB, ADDR_JOB_CFG,
       ADDR_JOB_LLL, ADDR_JOB_WIN, ADDR_JOB_TAG, ADDR_JOB_PUSH, ADDR_CTX_ADDR:
-        write_known = 1'b1;
+      write_known = 1'b1;
       ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_JOB_LAST, ADDR_CNT_RE_IN, ADDR_CNT_RE_OUT, ADDR_CNT_MATRIX,
       ADDR_CNT_JOB_DONE, ADDR_CNT_LLL_CAP, ADDR_CTX_DATA, ADDR_CTX_STATE:
-        write_known = 1'b1;
-      default:
-        write_known = 1'b0;
+      write_known = 1'b1;
+      default: write_known = 1'b0;
     endcase
   end
 
@@ -256,8 +255,10 @@ module tgl_regs
         ADDR_JOB_LLL: reg_job_lll <= merge(reg_job_lll, w_data, write_mask) & MASK_JOB_LLL;
         ADDR_JOB_WIN: reg_job_win <= merge(reg_job_win, w_data, write_mask) & MASK_JOB_WIN;
         ADDR_JOB_TAG: reg_job_tag <= merge(reg_job_tag, w_data, write_mask) & MASK_JOB_TAG;
-        ADDR_IRQ_ERR_EN: reg_irq_err_en <= merge(reg_irq_err_en, w_data, write_mask) & MASK_IRQ_ERR_EN;
-        ADDR_IRQ_EVT_EN: reg_irq_evt_en <= merge(reg_irq_evt_en, w_data, write_mask) & MASK_IRQ_EVT_EN;
+        ADDR_IRQ_ERR_EN:
+        reg_irq_err_en <= merge(reg_irq_err_en, w_data, write_mask) & MASK_IRQ_ERR_EN;
+        ADDR_IRQ_EVT_EN:
+        reg_irq_evt_en <= merge(reg_irq_evt_en, w_data, write_mask) & MASK_IRQ_EVT_EN;
         ADDR_CTX_ADDR: ctx_addr <= merge(ctx_addr, w_data, write_mask) & MASK_CTX_ADDR;
         default: ;
       endcase
@@ -265,17 +266,17 @@ module tgl_regs
   end
 
   // JOB VALIDATION
-  job_desc_t push_desc;
-  logic      desc_valid;
-  logic      table_full;
-  logic      table_empty;
-  logic [SLOT_W:0] table_count;
-  logic [SLOT_W-1:0] push_slot;
-  logic      push_accept;
-  logic      push_invalid;
-  logic      push_full;
-  logic      push_blocked;
-  logic [PRB_W+SYM_W+4:0] job_res;
+  job_desc_t                   push_desc;
+  logic                        desc_valid;
+  logic                        table_full;
+  logic                        table_empty;
+  logic      [       SLOT_W:0] table_count;
+  logic      [     SLOT_W-1:0] push_slot;
+  logic                        push_accept;
+  logic                        push_invalid;
+  logic                        push_full;
+  logic                        push_blocked;
+  logic      [PRB_W+SYM_W+4:0] job_res;
 
   assign push_desc.tag = job_tag;
   assign push_desc.win_base = job_win_base;
@@ -305,7 +306,7 @@ module tgl_regs
     if (job_pass == PASS_RSVD) desc_valid = 1'b0;
     if (job_pass == PASS_STORE || job_pass == PASS_RESCORE) begin
       if (!ITER_EN) desc_valid = 1'b0;
-      if ((32'(job_win_base) + 32'(job_res)) > 32'(WINDOW_RES_P)) desc_valid = 1'b0;
+      if (32'(job_res) > 32'(WINDOW_RES_P)) desc_valid = 1'b0;
     end
   end
 
@@ -315,19 +316,19 @@ module tgl_regs
   assign push_accept = write_push && !push_blocked && desc_valid && !table_full;
 
   tgl_job_table #(
-    .DEPTH  (JOB_DEPTH_P),
-    .CLIENTS(JOB_CLIENTS)
+      .DEPTH  (JOB_DEPTH_P),
+      .CLIENTS(JOB_CLIENTS)
   ) u_table (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (ctl.dp_reset),
-    .push     (push_accept),
-    .push_desc(push_desc),
-    .full     (table_full),
-    .empty    (table_empty),
-    .count    (table_count),
-    .push_slot(push_slot),
-    .client   (job)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl.dp_reset),
+      .push     (push_accept),
+      .push_desc(push_desc),
+      .full     (table_full),
+      .empty    (table_empty),
+      .count    (table_count),
+      .push_slot(push_slot),
+      .client   (job)
   );
 
   always_ff @(posedge clk) begin
@@ -428,24 +429,28 @@ module tgl_regs
 
   localparam logic [3:0] RB_FIELD_STATE = 4'hF;
 
-  read_state_e         read_state;
-  logic [31:0]         read_value;
-  logic                read_fetches;
-  logic                fetch_state;
-  logic                read_known;
-  logic [31:0]         status_value;
+  read_state_e        read_state;
+  logic        [31:0] read_value;
+  logic               read_fetches;
+  logic               fetch_state;
+  logic               read_known;
+  logic        [31:0] status_value;
 
   assign s_axil_arready = rst_n && (read_state == READ_IDLE);
   assign s_axil_rvalid = rst_n && (read_state == READ_RESP);
 
   assign read_fetches = ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_DATA)
       || ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_STATE);
-  assign status_value = {6'd0, 10'(table_count), 9'd0, 3'(evt.waiting), table_full, table_empty, 2'(phase)};
+  assign status_value = {
+    6'd0, 10'(table_count), 9'd0, 3'(evt.waiting), table_full, table_empty, 2'(phase)
+  };
 
   always_comb begin
     read_known = 1'b1;
     read_value = '0;
-    case ({s_axil_araddr[AXIL_AW-1:2], 2'b00})
+    case ({
+      s_axil_araddr[AXIL_AW-1:2], 2'b00
+    })
       ADDR_ID: read_value = ID_VALUE;
       ADDR_BUILD: read_value = {16'(NUM_PRB_P), 14'd0, ITER_EN, LR_EN};
       ADDR_CTRL: read_value = '0;
@@ -476,7 +481,7 @@ module tgl_regs
   // CTX_DATA and CTX_STATE are fetched from the context store, which serves them between its own loads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_state <= READ_IDLE;
+      read_state   <= READ_IDLE;
       s_axil_rresp <= RESP_OKAY;
     end else begin
       case (read_state)
@@ -510,7 +515,7 @@ module tgl_regs
   end
 
   // Field 15 of the readback address selects the state word of the context.
-  assign rb.req = (read_state == READ_FETCH);
+  assign rb.req  = (read_state == READ_FETCH);
   assign rb.addr = fetch_state ? {ctx_addr[31:16], RB_FIELD_STATE, ctx_addr[11:0]} : ctx_addr;
 
 endmodule
