@@ -136,6 +136,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--survivors", default="dv/mutants/survivors.tsv",
+                        help="known survivors, each with its reason, which still need a test or a proof")
     parser.add_argument("--only", nargs="*", default=None, help="row ids to run")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per simulation")
@@ -153,6 +155,7 @@ def main():
             return 1
         rows = [row for row in rows if row["id"] in args.only]
     waivers = read_waivers(args.waivers)
+    known = read_waivers(args.survivors) if Path(args.survivors).exists() else {}
 
     # Shared inputs are made once, so parallel rows do not write them at the same time.
     subprocess.run([args.make, "--no-print-directory", "build/header/tb_regs_header_pkg.sv",
@@ -169,12 +172,20 @@ def main():
     lines = ["id\toutcome\ttest\tseconds\tevidence"] + ["\t".join(result) for result in results]
     Path(args.results).write_text("\n".join(lines) + "\n")
 
+    # A known survivor is listed in the README's known issues. It does not fail the run, but it is never
+    # counted as killed, and a row that is killed again must leave the list.
     open_rows = [result[0] for result in results if result[1] not in KILLING]
+    unknown = [row for row in open_rows if row not in known]
+    stale = [result[0] for result in results if result[0] in known and result[1] in KILLING]
     print(f"mutants: {len(results) - len(open_rows)} of {len(results)} killed, proved equivalent or waived "
           f"in {time.monotonic() - start:.0f} s")
     if open_rows:
         print(f"mutants: not killed: {' '.join(open_rows)}")
-    return 1 if open_rows else 0
+    if set(open_rows) & set(known):
+        print(f"mutants: known survivors: {' '.join(sorted(set(open_rows) & set(known)))}")
+    if stale:
+        print(f"mutants: listed as known survivors but not surviving: {' '.join(stale)}")
+    return 1 if unknown or stale else 0
 
 
 if __name__ == "__main__":

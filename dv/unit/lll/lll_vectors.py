@@ -55,9 +55,9 @@ def draw_channel(rng, kind, layers, ports):
 
 # CONTEXTS
 
-def spec(kind, layers, ports, modulation, sigma2, cap, want=None):
+def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=None):
     return {"kind": kind, "layers": layers, "ports": ports, "modulation": modulation, "sigma2": sigma2,
-            "cap": cap, "want": want}
+            "cap": cap, "want": want, "displacement": displacement}
 
 
 def meets(want, reduced):
@@ -89,6 +89,10 @@ def build(rng, specs):
                 continue
             item = specs[n]
             real = prep.real_form(ctx)
+            # A displacement near full scale makes the first swap's rotation saturate it.
+            if item["displacement"] is not None:
+                real["d"] = np.array([item["displacement"] * (1 if n % 3 else -1) for n in range(16)],
+                                     dtype=np.int64)
             reduced = lll.reduce(real, item["layers"], item["modulation"], item["cap"])
             if meets(item["want"], reduced):
                 done[n] = {"spec": item, "channel": h, "ctx": ctx, "real": real, "reduced": reduced}
@@ -141,7 +145,9 @@ def plan(rng):
                          spec("heavy", 8, 16, QAM64, 16, 255, "overflow"),
                          spec("heavy", 6, 12, QAM256, 0, 1, "overflow"),
                          spec("heavy", 8, 16, QPSK, 16, 255, "overflow"),
-                         spec("heavy", 4, 16, QAM16, 16, 16, "overflow")]
+                         spec("heavy", 4, 16, QAM16, 16, 16, "overflow"),
+                         spec("heavy", 8, 16, QAM64, 16, 16, "overflow", displacement=31000),
+                         spec("heavy", 5, 10, QPSK, 164, 16, "overflow", displacement=29000)]
     order = rng.permutation(len(phases["random"]))
     phases["random"] = [phases["random"][n] for n in order]
 
