@@ -3,19 +3,22 @@ Design
 
 Tangelo-MIMO is built as two pipelines that meet in a context store. Context preparation turns one channel matrix per PRB and DMRS occasion into a context: the sorted, MMSE-extended QR of the channel, the displacement of the shifted and scaled lattice, and the derived fields every consumer needs. The RE path rotates each received vector with its context, searches the real-valued tree with a K-best search, and turns the candidate list into max-log LLRs. Everything runs on one clock of 368.64 MHz, and the RE path accepts one RE every 4 cycles whatever the job parameters.
 
-This note describes the build without lattice reduction and without the iterative pass (``LR_EN = 0``, ``ITER_EN = 0``). The reduction units, the bounds unit and the candidate window are not part of this release (see the known issues in the README).
+Lattice reduction with its bounds (``LR_EN``) and the iterative pass (``ITER_EN``) are build options, both on by default. Three builds ship: the full build, the build without reduction and the build without the iterative pass. Without reduction, the QR outputs go to the context store as they are, with ``T = I`` and the bounds of the constellation.
 
 Units
 -----
 
 .. code-block:: text
 
-   s_ch --> tgl_ingress (channel) --> tgl_qrd --> tgl_ctx (write)
-                                                     |  Q1^H, displacement, 1/R_ii
+   s_ch --> tgl_ingress (channel) --> tgl_qrd --> tgl_lll* --> tgl_bounds* --> tgl_ctx (write)
+                                                     |  Q rows, displacement, 1/R_ii
                                                      |  normalized columns, R_ll^2, bounds
-                                                     |  permutation, sigma^2, 1/sigma^2
+                                                     |  permutation, sigma^2, 1/sigma^2, T
    s_re --> tgl_ingress (RE) --> tgl_rot --> tgl_kbest --> tgl_llr --> tgl_egress --> m_llr
+                                                              | store        ^ rescored
+   s_apr --> tgl_ingress (a priori) ----------------------> tgl_iter* -------+
    AXI4-Lite <--> tgl_regs (registers, job table, soft reset sequence, readback)
+                                                              * build options
 
 ===========  ==================================================================================
 Unit         Function
@@ -26,15 +29,21 @@ tgl_ingress  RE side: two-beat assembly, binding of REs to jobs and PRB runs by 
              recovery, load triggers and admission. Channel side: context claim, framing recovery,
              column norms, stable sort, sigma and 1/sigma^2
 tgl_qrd      sorted, MMSE-extended complex QR on a folded CORDIC systolic array, displacement and
-             diagonal reciprocals
+             diagonal reciprocals, handed on in real form
+tgl_lll      complex-to-real LLL with size reduction and the Lovasz test, two engines and a shared
+             final size reduction, T, T^-1 and the reduction status
+tgl_bounds   the lattice bounds of every level from the rows of T^-1 and the constellation
 tgl_ctx      context states and owners, field memories by consumer, write-side normalization,
              just-in-time consumer loads, readback
-tgl_rot      Q1^H y, constellation scaling, half displacement and the initial SIC centers
+tgl_rot      Q y over 16 real rows, constellation scaling, half displacement and the initial SIC
+             centers
 tgl_kbest    two lanes of 16 level stages with Schnorr-Euchner enumeration and a K-way merge,
              and the rejoin of the lanes
-tgl_llr      bias-corrected metrics, Gray labels, per-bit minima, scaling and clamping, context
-             release
-tgl_egress   result buffer, layer order restore, packing onto m_llr, soft reset drain
+tgl_llr      back-transform x = T z, bias-corrected metrics, Gray labels, per-bit minima, scaling and
+             clamping, context release, candidate lists of store jobs
+tgl_iter     candidate window of 2,048 REs, store writes and rescoring with a priori LLRs
+tgl_egress   result buffer, rescored results, layer order restore, packing onto m_llr, soft reset
+             drain
 ===========  ==================================================================================
 
 Units talk through SystemVerilog interfaces with modports (``rtl/tgl_*_if.sv``). Widths, formats and the RE path timing contract are in ``rtl/tgl_pkg.sv``.
@@ -54,11 +63,16 @@ The field memories are split by consumer, so every consumer has its own read por
 =================  ===========================================  =========================
 Memory             Content per context                          Shape
 =================  ===========================================  =========================
-rotation           8 rows of Q1^H, displacement, reciprocals    9 words of 512 bits
+rotation           16 real rows of Q, reciprocals,              18 words of 512 bits, in two
+                   displacement                                 banks by word parity
 tree (4 groups)    per level: normalized column, R_ll^2,        one word per group
                    zmin, zmax
-LLR                permutation, sigma^2, 1/sigma^2, error       one word of 65 bits
+LLR                permutation, sigma^2, 1/sigma^2, error,      one word
+                   reduction status
+transform          T and T^-1 (reduction builds only)           8 words of 512 bits
 =================  ===========================================  =========================
+
+The rotation memory keeps the 18 words of a context in two banks by word parity, each with its own address register. A consumer load reads the banks in turn, so a context write waits at most one cycle, and no address select fans out to the whole memory. The transform memory is read only by readback.
 
 Consumers cache two contexts each (current and next run). RE ingress triggers the loads of run m when run m-1 starts, and admits run m no earlier than 48 cycles after the trigger. The store then writes each consumer's entry at a fixed offset from the trigger, chosen so that the entry is never written while a RE of an earlier run on the same entry can still read it. At full rate the trigger of a run coincides with the first RE of the run before, so PRB and job boundaries cost no cycle.
 
@@ -75,32 +89,63 @@ rotation, to the root stage                            8          12
 tree search: root stage                                6          6
 tree search: 15 stages                                 165        165
 tree search: drain of the last list and rejoin         9          9
-LLR unit                                               12         12
+LLR unit, with the back-transform                      12         15
 egress, to the last beat of a two-beat RE taken        6          4
-total                                                  209        210
+total                                                  209        213
 =====================================================  =========  =======
 
-The requirement is 224 cycles. Measured end to end at 8 layers, 16 ports, 64-QAM and K = 8, the worst RE takes 223 cycles from its last s_re beat to its last m_llr beat (``make test``, test ``top_latency_resident``). The difference to the table comes from the cycles in which an RE waits for its admission slot.
+The requirement is 224 cycles. The README gives the worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 (``make test``, test ``top_full_latency_resident``). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
+
+The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 479 k of the design's registers (``make synth``, run on the build without reduction and without the iterative pass).
 
 Context preparation timing
 --------------------------
 
-================================================  ==========  =========
-Step                                              Budget      Design
-================================================  ==========  =========
-channel ingress, last row beat to the first row   16          12
-QR array, first row in to last context beat out   400         395
-context write to READY                            64          2
-================================================  ==========  =========
+==================================================  ==========  =========
+Step                                                Budget      Design
+==================================================  ==========  =========
+channel ingress, last row beat to the first row     16          12
+QR array, first row in to last context beat out     417         412
+reduction at the cap of 16, last QR beat to last    600         581 worst
+reduced beat                                                    found
+bounds and context write to READY                   64          3
+==================================================  ==========  =========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY.
+The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 274 cycles on average back to back. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16. The reduction's 581 cycles is the worst over the contexts we searched for the longest swap sequences (``make test``, unit test ``unit_lll`` reports 545 over its own set). A bound over every channel is not proved, and a rough sum of every worst event at once comes to about 650 cycles (see the README's known issues).
 
 QR array
 --------
 
 The array follows the triangular systolic structure: 8 boundary cells and 28 internal cells for R, extended by 16 columns that turn the appended identity into Q1^H and one column that carries the displacement. Instead of feeding the eight extension rows sigma I, the array state starts at R = sigma I and at sigma (1 + j) in the displacement column for each used layer. Each boundary cell runs two vectoring CORDICs (the phase of the incoming element, then the Givens angle), and each internal cell three rotations driven by the boundary's direction bits. The 164 cells are folded onto 12 cell units of three CORDIC engines each and a boundary unit of two, 38 engines in all, by a static schedule (``rtl/tgl_qrd_sched_pkg.sv``, generated by ``dv/unit/qrd/gen_sched.py``). The plan called for about 32 engines and a row every 16 cycles. Under the pipelining rule of one multiply or two adds per stage, a 16-cycle row period gives about 409 cycles of latency, so we took 15 cycles and the engines that period needs.
+
+Lattice reduction
+-----------------
+
+``tgl_lll`` sits between the QR array and the bounds unit in the reduction builds. It takes the real-form QR beats of a context, reduces the leading ``2L`` dimensions and sends the four beats of ``T^-1`` and the four of ``T`` ahead of the reduced reciprocals, displacement, columns and rows. Two engines take contexts in turn, and contexts leave in the order they came. Each engine holds R, T, T^-1, the displacement and the 16 reciprocals in flops and loads the beats straight into them, so the loop starts when RCOL 15 arrives, about 16 cycles before the last beat of the context.
+
+The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units, and an iteration that needs one of them waits for it. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
+
+The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
+
+One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. A group that overflows is dropped, and the group behind it, already started from the dropped results, is issued again.
+
+Bounds
+------
+
+``tgl_bounds`` passes every beat of a context and inserts the bounds beat after the last ``T`` beat. It takes the rows of ``T^-1`` from its own output register as they pass and forms the positive and negative row sums in three stages. The row sum limit of the reduction keeps every bound within the 8-bit lattice integers, which the context store checker asserts.
+
+Iterative pass
+--------------
+
+``tgl_iter`` holds the candidate window of 2,048 entries in one single-port RAM of 779-bit words (20 macros). An entry carries the K candidates' labels and metric differences, the RE's LLR scale, permutation, layer count, modulation and K, and the erasure and error marks, and a valid bit per entry sits in flops. The LLR unit drives one store beat per RE of a store job in the cycle it drives the RE's result, and a store write always wins the RAM port, so reads keep at least three of every four cycles.
+
+The RE side of ingress walks the job table in order. At a rescore job it hands the descriptor to ``tgl_iter`` and moves on at once, because a rescore job has no REs on s_re. The window reader starts a rescore job once the store REs admitted before the hand-over have all been written, and the RE side holds a store job, taking none of its beats, while an earlier rescore job that overlaps its window range is still reading. ``tgl_ingress_apr`` frames s_apr by the rescore job's layer count and modulation and recovers at every TLAST.
+
+Rescoring is a 17-stage pipeline. Each candidate gets one score, ``2^21 Y - P``, and the eight candidates are sorted once, so the best candidate of each bit value is read from the sorted order. The bit's own a priori term is taken off after rounding, which is exact because ``rnd(x - 2^22 A, 22) = rnd(x, 22) - A``. The pipeline could take one RE per cycle. Two s_apr beats per RE at 8 layers and 64-QAM limit it to one RE every two cycles.
+
+Egress takes detection results from its result buffer and rescored results from a queue in ``tgl_iter``, and serves whichever holds the next job's slot. Rescored REs return no credit, since they never took one.
 
 Soft reset
 ----------

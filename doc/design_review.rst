@@ -34,7 +34,7 @@ First review
      - A detect-and-store job, then jobs that reuse its bank, then its rescore. The permutation lived only in the freed context, so egress un-permutes with another job's permutation.
      - serious
      - The candidate window stores each RE's permutation, and rescoring maps the a priori LLRs into detection order with it.
-     - Not built yet. The iterative pass is not part of this release, so the rule stands in the specification and the case in the test plan.
+     - ``top_full_iter_dr4`` and ``top_nolr_iter_dr4``: a store job on a permuting channel, jobs that reuse both banks, then the rescore, checked bit-exact.
    * - DR5
      - s_re loses one beat of job A, so A's TLAST comes early. Framing by count takes job B's first beat into A, and every later job is shifted. The same happens on s_ch. A soft reset during a presented m_llr beat drops TVALID without a handshake.
      - serious
@@ -44,17 +44,17 @@ First review
      - At a noise variance of zero with two equal columns, the Lovasz test swaps with rho^2 near zero and the saturated 1/rho wipes two rows of R and Q.
      - serious
      - A swap whose rho^2 is below the inverse square root's range is not done, and the reduction ends with a degenerate status.
-     - Not built yet. Lattice reduction is not part of this release. ``top_rank_deficient`` and ``top_noise_zero`` run the same channels through the QR and detection path.
+     - ``unit_lll`` (equal columns at sigma^2 = 0 end DEGENERATE, and the reduction monitor finds no row of R or Q that it wiped), ``top_full_lll_degenerate`` with the same monitor and R against Q^T Hbar T on every context, and the model test of the case.
    * - DR7
      - The stored metric times a saturated 1/sigma^2 is the same maximum for every candidate, so a rescore with zero a priori LLRs gives 0 where the first pass gave the clamp.
      - minor
-     - The window stores each candidate's metric minus the RE's best metric.
-     - Not built yet (iterative pass).
+     - The window stores each candidate's metric minus the RE's best metric, and rescoring scales it with an exact product.
+     - ``top_full_iter_dr7`` and ``top_nolr_iter_dr7``: all-zero a priori LLRs, also at sigma^2 = 0, give the store job's LLRs exactly, clamps included.
    * - DR8
      - Store S1, rescore R1, store S2, where the decoder needs S2's LLRs before it returns R1's a priori LLRs. The store interlock blocks S2 and nothing moves.
      - minor
      - The interlock applies only to overlapping window ranges, the host rule is in the specification, and STATUS shows which stream the oldest job waits on.
-     - Not built yet (iterative pass). The host rule and the STATUS field are in the specification, and ``unit_regs`` reads the field.
+     - ``top_full_iter_dr8`` and ``top_nolr_iter_dr8``: store S1, rescore R1, store S2 on another window range, with the decoder model holding R1's a priori LLRs until s_re has taken S2's first beat. It completes.
    * - DR9
      - A rejoin that emits one candidate per cycle adds 4 cycles per RE at K = 8, so the lanes back up.
      - minor
@@ -117,4 +117,59 @@ Second review
      - A store job truncated by an early TLAST leaves the window entries of its erased REs from an older transport block, and a later rescore outputs confident LLRs from them.
      - serious
      - An erased RE of a store job writes an erasure mark, and a rescore outputs LLR 0 with the error flag for it.
-     - Not built yet (iterative pass). The rule is in the interface specification.
+     - ``top_full_iter_truncated_store`` and ``top_nolr_iter_truncated_store``: the erased REs of a store job cut by an early TLAST come out of the rescore as LLR 0 with the error flag.
+
+Review of the reduction and the iterative pass
+----------------------------------------------
+
+The specification of lattice reduction, the bounds, the real-form contexts, the candidate window and rescoring was reviewed before those units were finished, by a reviewer who had no part in it and read only the requirements, the plan and the specification. The reviewer transcribed the numerics into a separate script and a cycle model of the ordering rules to work the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RV1
+     - A 16-swap channel at the cap of 16 (about half of random 8 x 8 channels reach the cap) needs at least 584 cycles of reduction on the plan's stage counts, so ingress, QR, reduction and the context write come to about 1,064 cycles against 1,024.
+     - serious
+     - The loop speculates past iterations that keep their pair, the inverse square root takes two steps a stage with both outcomes of the second computed ahead, Q is rotated off the loop from a swap log, the loop starts at RCOL 15, and the final size reduction runs every column of a group in parallel. The reduction budget is 600 cycles.
+     - ``top_full_prep_paced`` (cap-heavy channels at one matrix per 336 cycles, every context timed against 1,024), the latency figure of ``unit_lll`` against 600, and ``throughput-carrier``. No bound over every channel is proved (README, known issues).
+   * - RV2
+     - A zero channel column at sigma^2 = 0 leaves zero diagonals with nonzero entries above them and no flag, so the size condition fails silently. With two equal columns, the final size reduction stopped at the first group that overflowed and left the well-conditioned groups below it unreduced.
+     - serious
+     - A zero R[j][j] with a nonzero R[j][k] sets DEGENERATE. A group of the final size reduction that overflows is dropped and the lower groups still run.
+     - ``unit_lll`` (vectors with zero columns and equal columns at sigma^2 = 0, size condition checked unless flagged) and the model tests of both cases.
+   * - RV3
+     - The swap rotation saturated R silently. A channel inside the input format (largest entry 15.3, 16 ports, DFT-like columns) gives -38038 in R, saturated to -32768, and R against Q^T Hbar T is off by 4.85 against 0.25 with a clean status.
+     - serious
+     - A swap whose rotation would saturate an R or displacement entry is not made, and the reduction ends with OVERFLOW.
+     - Model test of the saturating channel, and the overflow contexts of ``unit_lll`` checked bit-exact.
+   * - RV4
+     - Output leaves in job order and only 64 detected REs can wait behind a rescore job. If the a priori LLRs of a rescore job wait for more REs of later jobs, or for their output, nothing moves.
+     - serious
+     - Host rule in the interface specification: a rescore job's a priori LLRs must not wait for more than the first 64 REs of later jobs, or for any of their output. A store job held by the window interlock takes no s_re beats.
+     - ``top_full_iter_dr8`` waits within the rule and completes. A host that breaks the rule hangs by design, which no test runs.
+   * - RV5
+     - A store job whose matrix had a framing error outputs its REs with the error flag, but its window entries carried no error, so the rescore output them clean.
+     - serious
+     - Each window entry carries an error mark, and a rescore of a marked entry sets the error flag.
+     - ``top_full_iter_ch_error`` and ``top_nolr_iter_ch_error``.
+   * - RV6
+     - A rescore of window entries that no store job wrote since reset reads an undefined layer count, modulation and K, so the beats per RE are undefined, and a soft reset in mid-store leaves old lists next to new ones.
+     - minor
+     - Every entry has a valid bit cleared by both resets. The rescore job's own layer count and modulation frame its s_apr beats and its output, and an entry that is not valid or was written with another layer count or modulation is output as an erasure.
+     - ``top_full_iter_unwritten`` and ``top_nolr_iter_unwritten``.
+   * - RV7
+     - The interface specification stated 1,024 cycles and one matrix per 336 cycles for any swap cap. At a cap of 255 one channel takes 85 swaps.
+     - minor
+     - Both figures are stated at the default swap cap of 16, as in the requirements.
+     - Specification text. ``top_full_lll_cap`` runs a cap of 255 with its latency reported but not held to the limit.
+   * - RV8
+     - Window addressing was defined modulo 2,048, but validation rejected every job that would wrap.
+     - minor
+     - A store or rescore job is valid when it covers at most 2,048 REs, and its window wraps.
+     - ``top_full_iter_window_wrap`` (a store and its rescore across the end of the window).

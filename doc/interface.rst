@@ -91,7 +91,7 @@ Store and rescore jobs
 
     Output leaves in job order, and the block holds at most 64 detected REs of later jobs while a rescore job waits. The host must therefore deliver a rescore job's a priori LLRs without waiting for more than the first 64 REs of the jobs pushed after it to be accepted, and without waiting for any of their output. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
 
-    An a priori beat carries the LLRs of one RE in the packing of m_llr for the entry's ``L`` and ``Qm`` (one beat when ``L * Qm <= 32``, else two). The bytes above ``L * Qm`` are ignored. ``tlast`` is high on the job's last beat. An early ``tlast`` leaves the missing REs without a priori LLRs. They are output as erasures (every LLR 0, ``tuser[8]`` set), and ``APR_EARLY_LAST`` is set. A late ``tlast`` drops the beats up to and including it and sets ``APR_LATE_LAST``. Both also set ``tuser[8]`` on the job's last beat.
+    An a priori beat carries the LLRs of one RE in the packing of m_llr for the rescore job's ``L`` and ``Qm`` (one beat when ``L * Qm <= 32``, else two). The bytes above ``L * Qm`` are ignored. ``tlast`` is high on the job's last beat. An early ``tlast`` leaves the missing REs without a priori LLRs. They are output as erasures (every LLR 0, ``tuser[8]`` set), and ``APR_EARLY_LAST`` is set. A late ``tlast`` drops the beats up to and including it and sets ``APR_LATE_LAST``. Both also set ``tuser[8]`` on the job's last beat.
 
 Rules for the host
     * Send a job's matrices and REs only after its push was accepted.
@@ -144,7 +144,7 @@ ERROR
 ``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set.
 
 Context readback
-    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note, each in the low bits of its half or byte, sign-extended where signed.
+    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note in two's complement where signed. Each fills its half or byte, and bits of a word that hold no value read 0.
 
     =====  ===========================  ================================================================
     Field  Content                      Words

@@ -11,7 +11,7 @@ Plant models
 * Channel-estimator source on s_ch and RE-demapper source on s_re, with the gaps that a case asks for and random gaps elsewhere.
 * Host BFM on AXI4-Lite, which runs the model's register script, checks every response and polls status.
 * Sink on m_llr with random backpressure (a ready percentage, bursts and long holds).
-* The LDPC-decoder model for a priori LLRs comes with the iterative pass, which is not built.
+* LDPC-decoder model on s_apr (``dv/tb/tb_ldpc.svh``). For each rescore job it waits until the sink has taken the last beat of the store job it depends on, then for a decoding delay set per test, and then sends the a priori LLRs that the model generated from the store job's transmitted bits at the reliability the case asks for, with random gaps. It can also hold them until s_re has taken the first beat of a named later job.
 
 Checkers
 --------
@@ -20,6 +20,8 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low (``dv/tb/tb_port_checker.sv``);
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``);
+* context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles (``dv/tb/tb_prep_timer.sv``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits (``rtl/*_check.sv``).
 
 A cycle watchdog ends a test that makes no progress.
@@ -37,12 +39,19 @@ unit_qrd         random matrices at every layer and port count at full rate, wit
                  full scale), against the model's QR, with interval and latency asserted
 unit_kbest       full-rate runs over every K, L and modulation, ties, centers outside the
                  bounds, narrow and shifted bounds, bit-exact lists and per-stage latency
-unit_rotllr      rotation and LLR units against the model on random contexts and lists
+unit_lll         the reduction unit against the model on 227 contexts over every layer count,
+                 modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
+                 zero and overflowing channels, at full rate and back to back, with backpressure,
+                 a reset and a datapath reset in mid-traffic, the reduction monitor on every
+                 context, and its latency and interval measured
+unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
+                 unit with and without reduction and store (random unimodular T)
 unit_regs        the register file through the offsets and fields of ``sw/tgl_regs.h``,
                  validation, a full 512-entry table, clients, soft reset phases, readback
 unit_ram         every macro shape of the RAM wrapper against a reference array
 model            the model's own tests, including an independent loop implementation
-accuracy         bit-true against double precision at BER 1e-3 (quick mode)
+accuracy         bit-true against double precision at BER 1e-3 (quick mode), with reduction
+rescore_ber      BER after rescoring falls as the a priori reliability rises (quick mode)
 ===============  ===========================================================================
 
 Top-level tests
@@ -74,7 +83,30 @@ packing_gaps                           one-layer QPSK and 8-layer 64-QAM packing
 throughput, throughput_full            sustained rate with channels streaming into alternate banks
 latency_resident                       latency of every RE with the context resident
 ``*_backpressure``                     the same case with heavy random backpressure on m_llr
+lll_cap                                cap-heavy channels that reach the cap of 16, and a cap of 255, with
+                                       CNT_LLL_CAP and the ERROR bits checked
+lll_degenerate                         equal columns at sigma^2 = 0 in several layer counts
+lll_corner                             the corner cases of the requirements with reduction on
+prep_paced                             cap-heavy channels at one matrix per 336 cycles, every context
+                                       timed against 1,024 cycles
+iter_store_rescore                     store and rescore over layers, modulations, K and a priori kinds
+iter_dr4                               a permuting channel, jobs reusing both banks, then the rescore
+iter_dr7                               all-zero a priori LLRs reproduce the first pass, sigma^2 = 0 too
+iter_dr8                               store, rescore, non-overlapping store, decoder waits for the latter
+iter_truncated_store                   erased REs of a cut store job come out as erasures
+iter_ch_error                          the rescore of a store job whose matrix had a framing error
+iter_unwritten                         rescores of never-written entries and of a modulation mismatch
+iter_apr_early_last                    early TLAST on s_apr
+iter_apr_late_last                     late TLAST on s_apr
+iter_window_wrap                       store and rescore across the end of the window, held stores
+iter_soft_reset                        soft reset during a rescore, then a clean store and rescore
+iter_status_wait                       STATUS shows s_apr while the decoder holds its LLRs
+iter_apr_before_store                  a priori LLRs presented while the store job still detects
+iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
+carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
+
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -89,6 +121,7 @@ Cover points
 Not covered
 -----------
 
-* Lattice reduction, the bounds from T^-1 and the iterative pass, which are not built.
+* A reset during the reduction's loop inside the top-level tests is exercised by the soft and hard reset tests only where a context happens to be in flight.
+* A hard reset during a rescore, and rescoring entries written before a soft reset, beyond what ``iter_unwritten`` and ``iter_soft_reset`` run.
 * Line and branch coverage of the top-level tests (``make coverage`` measures the unit tests only).
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
