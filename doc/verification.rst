@@ -73,6 +73,7 @@ llr_bias                               a sample midway between two levels gives 
 bank_reuse, bank_reuse_short           reuse of a bank back to back, and a one-PRB job between two jobs
 re_early_last, re_early_last_split     early TLAST on s_re (missing REs, a lone first beat), then a clean job
 re_late_last                           late TLAST on s_re, then a clean job
+re_late_last_wide                      late TLAST on s_re with two-beat REs, the error on the job's last beat only
 ch_early_last, ch_late_last            early and late TLAST on s_ch, then a clean job
 invalid_descriptor                     rejected pushes between valid jobs
 hard_reset                             rst_n alone in mid-traffic, accesses in the first cycle after it

@@ -70,8 +70,8 @@ def main(argv=None):
     rows = []
     for magnitude in settings["magnitudes"] + settings["plateau"]:
         apriori = iter_pass.apriori_values(rng, bits, {"kind": "gaussian", "magnitude": magnitude})
-        soft, erased = iter_pass.rescore(entries, list(apriori))
-        assert not erased.any()
+        soft, erased, marked = iter_pass.rescore(entries, list(apriori), LAYERS, MODULATION)
+        assert not erased.any() and not marked.any()
         ber = bit_errors(soft, bits) / total
         apriori_ber = bit_errors(apriori, bits) / total
         if magnitude in settings["magnitudes"]:

@@ -5,8 +5,8 @@ TB_MODEL_DIR := dv/model
 TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
-  re_late_last ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps throughput \
-  throughput_full latency_resident llr_bias
+  re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps \
+  throughput throughput_full latency_resident llr_bias
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TB_LONG_TESTS := throughput throughput_full
@@ -24,8 +24,8 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 # throughput_full, the figure of the default build, and the build without the iterative pass takes
 # throughput, whose four jobs alternate banks while reduction lengthens context preparation.
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
-TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last ch_early_last soft_reset \
-  flush_restart latency_resident invalid_descriptor
+TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
+  soft_reset flush_restart latency_resident invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) throughput_full
 TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES)
 TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) throughput

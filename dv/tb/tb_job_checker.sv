@@ -58,7 +58,7 @@ module tb_job_checker #(
     if (symbols == 0 || symbols > 14 || layers == 0 || layers > 8 || ports == 0 || ports > 16) return 0;
     if (layers > ports || k == 0 || k > 8 || pass == 3) return 0;
     if ((pass == 1 || pass == 2) && ITER_EN == 0) return 0;
-    if ((pass == 1 || pass == 2) && int'(shadow_win[10:0]) + count * 12 * symbols > 2048) return 0;
+    if ((pass == 1 || pass == 2) && count * 12 * symbols > 2048) return 0;
     return 1;
   endfunction
 

@@ -234,12 +234,15 @@ class tb_tests;
         expect_push(entry, invalid, $sformatf("pass type %0d without the iterative pass", pass));
       end
     end
-    entry = valid_job();
+    // The window wraps, so only the RE count of a store or rescore job is limited.
     host.write_check(REG_JOB_WIN, 2048 - 12);
-    entry.cfg[21:20] = 2'd1;
-    entry.prb[24:16] = 1;
-    entry.cfg[31:28] = 2;
-    expect_push(entry, invalid, "store window past 2048 REs");
+    for (int pass = 1; pass <= 2; pass++) begin
+      entry = valid_job();
+      entry.cfg[21:20] = 2'(pass);
+      entry.prb[24:16] = 57;
+      entry.cfg[31:28] = 3;
+      expect_push(entry, invalid, $sformatf("pass type %0d over 2048 REs", pass));
+    end
     host.write_check(REG_JOB_WIN, 0);
     host.read_check(REG_STATUS, 32'h4, '1, RESP_OKAY, "STATUS after rejected pushes");
   endtask

@@ -7,10 +7,11 @@ import pytest
 
 from tgl_model import channel
 from tgl_model import iter as iter_pass
-from tgl_model.constants import FOUR_A2, MAX_LAYERS, QAM64, QAM256, QPSK, bits_per_symbol, dimension_label
+from tgl_model.constants import FOUR_A2, MAX_LAYERS, QAM64, QAM256, QPSK, bits_per_symbol, dimension_label, \
+    parse_modulation
 from tgl_model.detector import detect_stacked, prepare_batch, stack_contexts, to_nr_order
 from tgl_model.llr import llr
-from tgl_model.top import run_case
+from tgl_model.top import descriptor_valid, job_defaults, run_case
 
 CASE_DIR = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
 
@@ -156,8 +157,9 @@ def test_zero_apriori_equals_first_pass(sigma2, lr):
         perm = [ctx["perm"] for ctx in contexts]
         entries = iter_pass.make_entries(fields, layers, modulation, k, perm)
         width = layers * bits_per_symbol(modulation)
-        soft, erased = iter_pass.rescore(entries, [np.zeros(width, dtype=np.int64)] * count)
-        assert not erased.any()
+        soft, erased, marked = iter_pass.rescore(entries, [np.zeros(width, dtype=np.int64)] * count, layers,
+                                                 modulation)
+        assert not erased.any() and not marked.any()
         for n in range(count):
             want = to_nr_order(first[n:n + 1], perm[n], layers)[0]
             assert soft[n].tolist() == want.tolist()
@@ -180,8 +182,9 @@ def test_zero_apriori_at_the_penalty_cut():
 
 # WINDOW
 
-def test_window_wraps_and_forgets():
+def test_window_wraps_forgets_and_clears():
     window = iter_pass.Window()
+    assert window.read(0, 2048) == [None] * 2048
     entries = [{"tag": n} for n in range(20)]
     window.write(2040, entries, "first")
     assert window.read(2040, 8) == entries[:8]
@@ -191,23 +194,56 @@ def test_window_wraps_and_forgets():
     window.write(5, [{"tag": 99}])
     assert window.read(2047, 10)[6] == {"tag": 99}
     window.forget(2046, 4)
-    assert window.read(2045, 5) == [entries[5], None, None, None, None]
+    assert window.read(2045, 5) == [entries[5]] + [iter_pass.UNKNOWN] * 4
     assert window.read(2, 1) == [entries[10]]
+    window.clear()
+    assert window.read(2040, 20) == [None] * 20 and window.writers(2040, 20) == [None] * 20
     assert iter_pass.ranges_overlap(2040, 20, 0, 1) and iter_pass.ranges_overlap(2047, 1, 0, 2048)
     assert not iter_pass.ranges_overlap(2040, 8, 0, 2040)
 
 
-def test_erased_entries_and_missing_apriori():
+def test_entries_that_are_not_rescored():
     rng = np.random.default_rng(9)
-    valid, metric, z = random_lists(rng, 4, 4, 2, 1)
+    valid, metric, z = random_lists(rng, 5, 4, 2, 1)
     fields = iter_pass.list_entries(valid, metric, z, 2, 1, 100, 5000)
-    entries = iter_pass.make_entries(fields, 2, 1, 4, list(range(8)), erased=[False, True, False, False])
-    apriori = [np.ones(8, dtype=np.int64) * 20, np.ones(8, dtype=np.int64), None, np.zeros(8, dtype=np.int64)]
-    soft, erased = iter_pass.rescore(entries, apriori)
-    assert erased.tolist() == [False, True, True, False]
-    assert soft[1].tolist() == [0] * 8 and soft[2].tolist() == [0] * 8
+    entries = iter_pass.make_entries(fields, 2, 1, 4, list(range(8)), erased=[False, True, False, False, False],
+                                     marked=[False, False, False, True, False])
+    entries.append(None)
+    other = iter_pass.make_entries(fields, 2, QPSK, 4, list(range(8)))
+    entries.append(other[0])
+    other = iter_pass.make_entries(fields, 3, 1, 4, list(range(8)))
+    entries.append(other[0])
+    apriori = ([np.ones(8, dtype=np.int64) * 20, np.ones(8, dtype=np.int64), None,
+                rng.integers(-40, 40, size=8), np.zeros(8, dtype=np.int64)] + [np.ones(8, dtype=np.int64) * 5] * 3)
+    soft, erased, marked = iter_pass.rescore(entries, apriori, 2, 1)
+    assert erased.tolist() == [False, True, True, False, False, True, True, True]
+    assert marked.tolist() == [False, False, False, True, False, False, False, False]
+    for n in (1, 2, 5, 6, 7):
+        assert soft[n].tolist() == [0] * 8
+    for n in (0, 3, 4):
+        labels, delta, scale = reference_entry(valid[n], metric[n], z[n], 2, 1, 100, 5000)
+        assert soft[n].tolist() == reference_rescore(valid[n].tolist(), labels, delta, scale, apriori[n].tolist())
     with pytest.raises(ValueError):
-        iter_pass.rescore([None], [None])
+        iter_pass.rescore([iter_pass.UNKNOWN], [None], 2, 1)
+
+
+def test_entries_of_different_k_in_one_rescore():
+    rng = np.random.default_rng(21)
+    layers, modulation = 3, QAM64
+    width = layers * bits_per_symbol(modulation)
+    entries, want = [], []
+    for k in (1, 8, 3, 5):
+        valid, metric, z = random_lists(rng, 2, k, layers, modulation)
+        fields = iter_pass.list_entries(valid, metric, z, layers, modulation, 300, 70000)
+        for n, entry in enumerate(iter_pass.make_entries(fields, layers, modulation, k, list(range(8)))):
+            apriori = rng.integers(-128, 128, size=width)
+            labels, delta, scale = reference_entry(valid[n], metric[n], z[n], layers, modulation, 300, 70000)
+            entries.append((entry, apriori))
+            want.append(reference_rescore(valid[n].tolist(), labels, delta, scale, apriori.tolist()))
+    soft, erased, marked = iter_pass.rescore([entry for entry, _ in entries], [a for _, a in entries], layers,
+                                             modulation)
+    assert not erased.any() and not marked.any()
+    assert [values.tolist() for values in soft] == want
 
 
 def test_permutation_maps_apriori_and_output():
@@ -218,7 +254,7 @@ def test_permutation_maps_apriori_and_output():
     perm = [2, 0, 1, 3, 4, 5, 6, 7]
     entry = iter_pass.make_entries(fields, layers, modulation, 6, perm)
     apriori_nr = rng.integers(-60, 60, size=6)
-    soft, _ = iter_pass.rescore(entry, [apriori_nr])
+    soft, _, _ = iter_pass.rescore(entry, [apriori_nr], layers, modulation)
     apriori_sorted = [apriori_nr[2 * perm[k] + b] for k in range(layers) for b in range(2)]
     labels, delta, scale = reference_entry(valid[0], metric[0], z[0], layers, modulation, 50, 9000)
     want_sorted = reference_rescore(valid[0].tolist(), labels, delta, scale, apriori_sorted)
@@ -297,13 +333,102 @@ def test_iter_cases_run(path, tmp_path):
     if name == "iter_store_rescore":
         kinds = {job["apriori_kind"] for job in rescores}
         assert kinds >= {"zero", "weak", "strong", "strong_wrong"}
+    if name == "iter_ch_error":
+        check_ch_error(case, m_llr)
+    if name == "iter_unwritten":
+        check_unwritten(case, m_llr, summary)
+    if name == "iter_window_wrap":
+        check_window_wrap(case, m_llr, summary)
 
 
-def test_rescore_of_unwritten_entries_is_refused(tmp_path):
-    job = {"tag": 1, "prb_count": 1, "layers": 2, "ports": 2, "modulation": "QPSK", "k": 2, "pass": 2,
-           "window_base": 0}
+def case_jobs(case):
+    return case.get("jobs") or [job for phase in case["phases"] for job in phase["jobs"]]
+
+
+def re_beats(lines, layers, modulation):
+    """Beats of a job grouped per RE."""
+    per_re = 1 if layers * bits_per_symbol(parse_modulation(modulation)) <= 32 else 2
+    return [lines[n:n + per_re] for n in range(0, len(lines), per_re)]
+
+
+def flagged(beats):
+    return [line[5][0] == "1" for line in beats]
+
+
+def check_ch_error(case, m_llr):
+    jobs = {job["tag"]: job for job in case_jobs(case)}
+    for store_tag, rescore_tag in ((1, 17), (2, 18)):
+        store = jobs[store_tag]
+        bad_prb = store["s_ch_framing"][0]["prb_index"]
+        prb_of = [p for _ in range(store["symbols"]) for p in range(store["prb_count"]) for _ in range(12)]
+        first = re_beats(job_beats(m_llr, store_tag), store["layers"], store["modulation"])
+        second = re_beats(job_beats(m_llr, rescore_tag), store["layers"], store["modulation"])
+        assert len(first) == len(second) == len(prb_of)
+        for n, p in enumerate(prb_of):
+            last = n == len(prb_of) - 1
+            # The store job had a framing error, so its last beat carries tuser[8] whatever its RE.
+            want = [p == bad_prb or (last and b == len(first[n]) - 1) for b in range(len(first[n]))]
+            assert flagged(first[n]) == want
+            assert flagged(second[n]) == [p == bad_prb] * len(second[n])
+        marked = [beats for n, beats in enumerate(second) if prb_of[n] == bad_prb]
+        assert any(int(line[2], 16) != 0 for beats in marked for line in beats)
+
+
+def check_unwritten(case, m_llr, summary):
+    not_rescored = {job["tag"]: job["not_rescored"] for job in summary["jobs"] if job.get("rescore")}
+    expected_zero = {16: range(12), 17: range(24), 18: range(24), 19: range(12, 24), 20: (), 21: range(24),
+                     22: list(range(6)) + list(range(18, 24))}
+    for phase, item in enumerate(case["phases"]):
+        for job in item["jobs"]:
+            if job.get("pass") != 2:
+                continue
+            zero = set(expected_zero[job["tag"]])
+            lines = [line for line in job_beats(m_llr, job["tag"]) if int(line[0]) == phase]
+            assert not_rescored[job["tag"]] == len(zero)
+            for n, beats in enumerate(re_beats(lines, job["layers"], job["modulation"])):
+                assert flagged(beats) == [n in zero] * len(beats)
+                if n in zero:
+                    assert all(int(line[2], 16) == 0 for line in beats)
+                else:
+                    assert any(int(line[2], 16) != 0 for line in beats)
+
+
+def check_window_wrap(case, m_llr, summary):
+    jobs = case_jobs(case)
+    assert any(job.get("pass") == 1 and job["window_base"] + job["prb_count"] * 12 * job["symbols"] > 2048
+               for job in jobs)
+    assert any(job.get("rejected") == "DESC_INVALID" for job in summary["jobs"])
+    assert all(line[5][0] == "0" for line in m_llr)
+
+
+def test_rescore_after_a_cut_is_refused(tmp_path):
+    store = {"tag": 1, "prb_count": 1, "layers": 2, "ports": 2, "modulation": "QPSK", "k": 2, "pass": 1,
+             "window_base": 0}
+    rescore = dict(store, tag=2, bank=1)
+    rescore["pass"] = 2
+    case = {"name": "cut", "seed": 1, "phases": [{"jobs": [store], "end": "soft_reset"}, {"jobs": [rescore]}]}
     with pytest.raises(ValueError):
-        run_case({"name": "unwritten", "seed": 1, "jobs": [job]}, tmp_path)
+        run_case(case, tmp_path)
+    case["phases"][1]["start"] = "soft_reset"
+    run_case(case, tmp_path)
+    lines = read(tmp_path / "m_llr.txt")
+    assert [line[5] for line in lines if line[0] == "1"] == ["102"] * 12
+    assert all(int(line[2], 16) == 0 for line in lines if line[0] == "1")
+
+
+@pytest.mark.parametrize("base", [0, 2040, 2047])
+def test_window_descriptor_validation(base):
+    job = job_defaults({"pass": 1, "window_base": base, "prb_count": 170})
+    assert descriptor_valid(job)
+    for prb_count, symbols in ((171, 1), (57, 3), (13, 14)):
+        job.update({"prb_count": prb_count, "symbols": symbols})
+        for pass_type in (1, 2):
+            job["pass"] = pass_type
+            assert not descriptor_valid(job)
+            job["pass"] = 0
+            assert descriptor_valid(job)
+    job.update({"pass": 2, "prb_count": 85, "symbols": 2})
+    assert descriptor_valid(job) and not descriptor_valid(job, iter_en=False)
 
 
 def test_apr_framing_in_the_model(tmp_path):

@@ -10,6 +10,7 @@ PENALTY_CUT = 1 << 40
 APRIORI_SHIFT = 21
 LLR_SHIFT = 22
 NONE_SCORE = -(1 << 62)
+UNKNOWN = "unknown"
 
 APRIORI_KINDS = {"zero": (0, 0.0), "weak": (8, 0.1), "strong": (100, 0.0), "strong_wrong": (100, 0.1),
                  "gaussian": (8, 0.0)}
@@ -71,19 +72,20 @@ def list_entries(valid, metric, z, layers, modulation, sigma2, inv_s2, t=None):
     return {"valid": valid, "bits": bits, "delta": delta, "scale": scale}
 
 
-def make_entries(fields, layers, modulation, k, perm, erased=None, sent_bits=None):
+def make_entries(fields, layers, modulation, k, perm, erased=None, sent_bits=None, marked=None):
     """One window entry per RE. perm is one permutation or one per RE.
 
-    sent_bits holds the transmitted bits in NR order. They are not part of the entry and only let the
-    decoder model derive a priori LLRs.
+    marked flags the REs whose matrix had a framing error. sent_bits holds the transmitted bits in NR order.
+    They are not part of the entry and only let the decoder model derive a priori LLRs.
     """
     count = fields["valid"].shape[0]
     perm = np.broadcast_to(np.asarray(perm, dtype=np.int64), (count, MAX_LAYERS))
     erased = np.zeros(count, dtype=bool) if erased is None else np.asarray(erased, dtype=bool)
+    marked = np.zeros(count, dtype=bool) if marked is None else np.asarray(marked, dtype=bool)
     entries = []
     for index in range(count):
-        entry = {"erased": bool(erased[index]), "layers": layers, "modulation": modulation, "k": k,
-                 "perm": tuple(int(p) for p in perm[index]),
+        entry = {"erased": bool(erased[index]), "marked": bool(marked[index]), "layers": layers,
+                 "modulation": modulation, "k": k, "perm": tuple(int(p) for p in perm[index]),
                  "sent_bits": None if sent_bits is None else np.asarray(sent_bits[index], dtype=np.int64)}
         if not entry["erased"]:
             entry.update({"valid": fields["valid"][index].copy(), "bits": fields["bits"][index].copy(),
@@ -95,7 +97,11 @@ def make_entries(fields, layers, modulation, k, perm, erased=None, sent_bits=Non
 # CANDIDATE WINDOW
 
 class Window:
-    """The 2,048 window entries. An entry that no store job is known to have written reads as None."""
+    """The 2,048 window entries.
+
+    None is an entry whose valid bit is clear. UNKNOWN stands for an entry that a store job cut short by a
+    reset may or may not have written, and a rescore of it is refused.
+    """
 
     def __init__(self):
         self.entries = [None] * WINDOW_RES
@@ -114,8 +120,12 @@ class Window:
 
     def forget(self, base=0, count=WINDOW_RES):
         for n in range(count):
-            self.entries[(base + n) % WINDOW_RES] = None
+            self.entries[(base + n) % WINDOW_RES] = UNKNOWN
             self.writer[(base + n) % WINDOW_RES] = None
+
+    def clear(self):
+        self.entries = [None] * WINDOW_RES
+        self.writer = [None] * WINDOW_RES
 
 
 def ranges_overlap(base_a, count_a, base_b, count_b):
@@ -167,39 +177,55 @@ def to_nr(values_sorted, perm, layers, qm):
     return out.reshape(-1, layers * qm)
 
 
-def rescore(entries, apriori):
-    """Rescored LLRs of window entries in NR layer order.
+def usable(entry, layers, modulation):
+    """Whether an entry is rescored for a descriptor of the given L and modulation."""
+    return (entry is not None and not entry["erased"] and entry["layers"] == layers
+            and entry["modulation"] == modulation)
+
+
+def rescore(entries, apriori, layers, modulation):
+    """Rescored LLRs of window entries in NR layer order, for a rescore descriptor of L and modulation.
 
     apriori holds per RE the a priori LLRs in NR layer order (L * Qm values), or None when s_apr left the
-    RE without them. Returns one LLR array per RE and the erasure flags.
+    RE without them. Returns one LLR array per RE, the REs output as erasures (LLR 0) and the rescored REs
+    whose entry carries the error mark. Both set tuser[8] on the RE's beats.
     """
     count = len(entries)
+    qm = bits_per_symbol(modulation)
     out = [None] * count
     erased = np.zeros(count, dtype=bool)
-    groups = {}
+    marked = np.zeros(count, dtype=bool)
+    members = []
     for n, entry in enumerate(entries):
-        if entry is None:
-            raise ValueError("rescore of window entry {} that no store job has written".format(n))
-        qm = bits_per_symbol(entry["modulation"])
-        if entry["erased"] or apriori[n] is None:
+        if entry is UNKNOWN:
+            raise ValueError("rescore of window entry {}, which a store job cut short may have written".format(n))
+        if not usable(entry, layers, modulation) or apriori[n] is None:
             erased[n] = True
-            out[n] = np.zeros(entry["layers"] * qm, dtype=np.int64)
+            out[n] = np.zeros(layers * qm, dtype=np.int64)
             continue
-        groups.setdefault((entry["layers"], qm), []).append(n)
+        marked[n] = entry["marked"]
+        members.append(n)
 
-    for (layers, qm), members in groups.items():
+    if members:
+        # Entries of one descriptor can hold different K, so every list is padded with invalid candidates.
         chosen = [entries[n] for n in members]
+        width = max(len(entry["valid"]) for entry in chosen)
+        valid = np.zeros((len(chosen), width), dtype=bool)
+        bits = np.zeros((len(chosen), width, layers * qm), dtype=np.int64)
+        delta = np.zeros((len(chosen), width), dtype=np.int64)
+        for row, entry in enumerate(chosen):
+            k = len(entry["valid"])
+            valid[row, :k] = entry["valid"]
+            bits[row, :k] = entry["bits"]
+            delta[row, :k] = entry["delta"]
         perm = np.array([entry["perm"] for entry in chosen], dtype=np.int64)
         apriori_nr = np.array([np.asarray(apriori[n], dtype=np.int64) for n in members])
-        soft = rescore_lists(np.array([entry["valid"] for entry in chosen]),
-                             np.array([entry["bits"] for entry in chosen]),
-                             np.array([entry["delta"] for entry in chosen]),
-                             np.array([entry["scale"] for entry in chosen], dtype=np.int64),
+        soft = rescore_lists(valid, bits, delta, np.array([entry["scale"] for entry in chosen], dtype=np.int64),
                              to_sorted(apriori_nr, perm, layers, qm))
         soft_nr = to_nr(soft, perm, layers, qm)
         for row, n in enumerate(members):
             out[n] = soft_nr[row]
-    return out, erased
+    return out, erased, marked
 
 
 # A PRIORI LLRS OF THE DECODER
@@ -292,27 +318,30 @@ def apriori_beats(values, rng):
 def rescore_job(rng, job, phase, window, plan):
     """Expected output of a rescore job, with its a priori beats added to the decoder plan."""
     res = job["prb_count"] * 12 * job["symbols"]
+    layers, modulation = job["layers"], job["modulation"]
+    width = layers * bits_per_symbol(modulation)
     entries = window.read(job["window_base"], res)
     for n, entry in enumerate(entries):
-        if entry is None:
-            raise ValueError("rescore job {} reads window entry {}, which no store job is known to have written"
-                             .format(job["tag"], (job["window_base"] + n) % WINDOW_RES))
-    sizes = {(entry["layers"], entry["modulation"]) for entry in entries}
-    if sizes != {(job["layers"], job["modulation"])}:
-        raise ValueError("rescore job {}: the testbench sizes a rescore job's REs by its descriptor, so layers and "
-                         "modulation must match every entry it reads".format(job["tag"]))
+        if entry is UNKNOWN:
+            raise ValueError("rescore job {} reads window entry {}, which a store job cut short by a reset may "
+                             "have written".format(job["tag"], (job["window_base"] + n) % WINDOW_RES))
+    rescored = [usable(entry, layers, modulation) for entry in entries]
 
     # A PRIORI LLRS
+    # An entry that is not valid or was written for another L or modulation has no transmitted bits of the
+    # descriptor's size, so its a priori LLRs are drawn for random bits. They still fill its s_apr beats.
     spec = dict(job.get("apriori") or {})
     spec.setdefault("kind", "weak")
     wait_tag = spec.pop("of_job", None)
-    sent = np.concatenate([entry["sent_bits"] for entry in entries])
+    sized = [entry is not None and (entry["layers"], entry["modulation"]) == (layers, modulation)
+             for entry in entries]
+    sent_per_re = [entry["sent_bits"] if ok else None for entry, ok in zip(entries, sized)]
+    for n, ok in enumerate(sized):
+        if not ok:
+            sent_per_re[n] = rng.integers(0, 2, size=width)
+    sent = np.concatenate(sent_per_re)
     values = apriori_values(rng, sent, spec)
-    apriori = []
-    start = 0
-    for entry in entries:
-        apriori.append(values[start:start + len(entry["sent_bits"])])
-        start += len(entry["sent_bits"])
+    apriori = [values[width * n:width * (n + 1)] for n in range(res)]
 
     # s_apr BEATS AND FRAMING
     framing = job.get("s_apr_framing")
@@ -345,13 +374,16 @@ def rescore_job(rng, job, phase, window, plan):
                       "beats": count, "res": res})
 
     # RESCORING
-    soft, erased = rescore(entries, received)
+    soft, erased, marked = rescore(entries, received, layers, modulation)
     errors = set()
     if kind:
         errors.add("APR_EARLY_LAST" if kind == "early" else "APR_LATE_LAST")
     hard = np.concatenate([values_re < 0 for values_re in soft]).astype(np.int64)
-    stats = {"rescore": True, "res": res, "erased": int(erased.sum()),
-             "permuted_res": sum(1 for entry in entries if list(entry["perm"]) != list(range(MAX_LAYERS))),
-             "bit_errors": int((hard != sent).sum()), "apriori_kind": spec["kind"]}
-    return {"llr": np.array(soft), "flags": erased, "job_error": bool(kind), "errors": errors, "matrices": 0,
-            "res": res, "stats": stats}
+    checked = np.repeat(np.array(rescored), width)
+    stats = {"rescore": True, "res": res, "erased": int(erased.sum()), "marked": int(marked.sum()),
+             "not_rescored": int(res - sum(rescored)),
+             "permuted_res": sum(1 for entry, ok in zip(entries, rescored)
+                                 if ok and list(entry["perm"]) != list(range(MAX_LAYERS))),
+             "bit_errors": int((hard != sent)[checked].sum()), "apriori_kind": spec["kind"]}
+    return {"llr": np.array(soft), "flags": erased | marked, "job_error": bool(kind), "errors": errors,
+            "matrices": 0, "res": res, "stats": stats}

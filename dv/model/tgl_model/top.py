@@ -55,7 +55,7 @@ def descriptor_valid(job, iter_en=True):
               1 <= job["symbols"] <= 14, 1 <= job["layers"] <= 8, 1 <= job["ports"] <= 16,
               job["layers"] <= job["ports"], 1 <= job["k"] <= 8, job["pass"] in ((0, 1, 2) if iter_en else (0,))]
     if job["pass"] in (1, 2):
-        checks.append(job["window_base"] + res <= 2048)
+        checks.append(res <= iter_pass.WINDOW_RES)
     return all(checks)
 
 
@@ -227,14 +227,14 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True):
         mask = prb_of == p
         nr_order[mask] = to_nr_order(soft[mask], contexts[p]["perm"], layers)
 
+    flags = erased | np.isin(prb_of, sorted(ch_error))
     entries = None
     if job["pass"] == 1:
         perm_re = np.array([contexts[p]["perm"] for p in prb_of], dtype=np.int64)
         fields = iter_pass.list_entries(valid, metric, z, layers, modulation, sigma2_re, inv_s2_re, t_re)
         entries = iter_pass.make_entries(fields, layers, modulation, job["k"], perm_re, erased,
-                                         bits.reshape(res, -1))
+                                         bits.reshape(res, -1), flags & ~erased)
 
-    flags = erased | np.isin(prb_of, sorted(ch_error))
     job_error = re_error or bool(ch_error)
     errors = set()
     if framing:
@@ -324,9 +324,10 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             host_read(host, "ID", ID_VALUE)
             totals = {key: 0 for key in totals}
             counters_known = True
-            window.forget()
+            window.clear()
         elif start == "soft_reset":
             host.append("SOFT_RESET")
+            window.clear()
         cut = phase.get("end") in ("soft_reset", "hard_reset")
         mode = "C" if cut else "E"
 
@@ -374,7 +375,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
 
         host.append("PHASE {}".format(phase_index))
         if cut:
-            # Entries written before the cut are not known, so a later rescore of them is refused.
+            # Entries written before the cut are not known until a reset clears them.
             window.forget()
             host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
             continue
