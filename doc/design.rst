@@ -113,7 +113,7 @@ reduced beat                                                    found
 bounds and context write to READY                   64          3
 ==================================================  ==========  =========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 274 cycles on average back to back. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16. The reduction's 581 cycles is the worst over the contexts we searched for the longest swap sequences (``make test``, unit test ``unit_lll`` reports 545 over its own set). A bound over every channel is not proved, and a rough sum of every worst event at once comes to about 650 cycles (see the README's known issues).
+The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 276 cycles on average back to back. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16. The reduction's 581 cycles is the worst over the contexts we searched for the longest swap sequences (``make test``, unit test ``unit_lll`` reports 551 over its own set). A bound over every channel is not proved, and a rough sum of every worst event at once comes to about 650 cycles (see the README's known issues).
 
 QR array
 --------
