@@ -1,4 +1,5 @@
 rtl/tgl_ram_sp_check.sv
+rtl/tgl_fifo_check.sv
 rtl/tgl_ingress_check.sv
 rtl/tgl_qrd_check.sv
 rtl/tgl_lll_check.sv

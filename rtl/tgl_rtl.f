@@ -21,6 +21,7 @@ rtl/tgl_res_if.sv
 rtl/tgl_rot_ld_if.sv
 rtl/tgl_store_if.sv
 rtl/tgl_ram_sp.sv
+rtl/tgl_fifo.sv
 rtl/tgl_job_table.sv
 rtl/tgl_regs.sv
 rtl/tgl_cordic_stage.sv
