@@ -21,10 +21,7 @@ module tgl_ingress_apr
 
   localparam int RE_BYTES = MAX_LAYERS * 8;
   localparam int BYTES_W = $clog2(RE_BYTES + 1);
-  localparam int REQ_PTR_W = $clog2(REQ_DEPTH);
-  localparam int REQ_CNT_W = REQ_PTR_W + 1;
   localparam int RSP_DEPTH = 2;
-  localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
   typedef struct packed {
     logic [BYTES_W-1:0] bytes;
@@ -43,10 +40,6 @@ module tgl_ingress_apr
     APR_DROP
   } apr_mode_e;
 
-  if ((REQ_DEPTH & (REQ_DEPTH - 1)) != 0) begin : g_req_depth_check
-    $error("REQ_DEPTH must be a power of two");
-  end
-
   logic reset;
   logic live;
 
@@ -54,70 +47,65 @@ module tgl_ingress_apr
   assign live  = rst_n && !dp_reset;
 
   // REQUEST FIFO
-  request_t                 req_q      [REQ_DEPTH];
-  logic     [REQ_PTR_W-1:0] req_wr;
-  logic     [REQ_PTR_W-1:0] req_rd;
-  logic     [REQ_CNT_W-1:0] req_count;
-  logic                     req_push;
-  logic                     req_pop;
-  logic                     head_valid;
-  request_t                 head;
+  logic                               req_push;
+  logic                               req_pop;
+  logic                               head_valid;
+  request_t                           req_in;
+  request_t                           head;
+  logic     [$clog2(REQ_DEPTH+1)-1:0] req_count;
 
-  assign apr.req_ready = req_count != REQ_CNT_W'(REQ_DEPTH);
   assign req_push = apr.req_valid && apr.req_ready;
-  assign head_valid = req_count != '0;
-  assign head = req_q[req_rd];
+  assign req_in   = '{bytes: apr.req_bytes, last: apr.req_last};
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      req_wr <= '0;
-      req_rd <= '0;
-      req_count <= '0;
-    end else begin
-      if (req_push) req_wr <= req_wr + 1'b1;
-      if (req_pop) req_rd <= req_rd + 1'b1;
-      req_count <= req_count + REQ_CNT_W'(req_push) - REQ_CNT_W'(req_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_push) begin
-      req_q[req_wr] <= '{bytes: apr.req_bytes, last: apr.req_last};
-    end
-  end
+  tgl_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (dp_reset),
+      .push     (req_push),
+      .push_data(req_in),
+      .pop      (req_pop),
+      .head     (head),
+      .valid    (head_valid),
+      .room     (apr.req_ready),
+      .count    (req_count)
+  );
 
   // RESPONSE FIFO
-  response_t                 rsp_q     [RSP_DEPTH];
-  logic                      rsp_wr;
-  logic                      rsp_rd;
-  logic      [RSP_CNT_W-1:0] rsp_count;
-  logic                      rsp_room;
-  logic                      rsp_push;
-  logic                      rsp_pop;
-  response_t                 rsp_in;
+  logic                                rsp_room;
+  logic                                rsp_push;
+  logic                                rsp_pop;
+  response_t                           rsp_in;
+  response_t                           rsp_head;
+  logic      [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
 
-  assign rsp_room = rsp_count != RSP_CNT_W'(RSP_DEPTH);
   assign rsp_pop = apr.rsp_valid && apr.rsp_ready;
-  assign apr.rsp_valid = rsp_count != '0;
-  assign apr.rsp_llr = rsp_q[rsp_rd].llr;
-  assign apr.rsp_missing = rsp_q[rsp_rd].missing;
-  assign apr.rsp_error = rsp_q[rsp_rd].error;
+  assign apr.rsp_llr = rsp_head.llr;
+  assign apr.rsp_missing = rsp_head.missing;
+  assign apr.rsp_error = rsp_head.error;
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      rsp_wr <= 1'b0;
-      rsp_rd <= 1'b0;
-      rsp_count <= '0;
-    end else begin
-      if (rsp_push) rsp_wr <= !rsp_wr;
-      if (rsp_pop) rsp_rd <= !rsp_rd;
-      rsp_count <= rsp_count + RSP_CNT_W'(rsp_push) - RSP_CNT_W'(rsp_pop);
-    end
-  end
+  tgl_fifo #(
+      .WIDTH($bits(response_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (dp_reset),
+      .push     (rsp_push),
+      .push_data(rsp_in),
+      .pop      (rsp_pop),
+      .head     (rsp_head),
+      .valid    (apr.rsp_valid),
+      .room     (rsp_room),
+      .count    (rsp_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rsp_push) rsp_q[rsp_wr] <= rsp_in;
-  end
+  // The FIFO checker bound into tgl_fifo watches both occupancies.
+  logic unused_counts;
+
+  assign unused_counts = ^{req_count, rsp_count};
 
   // FRAMING
   apr_mode_e                mode;

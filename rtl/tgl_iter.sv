@@ -16,10 +16,8 @@ module tgl_iter
     tgl_iter_res_if.source res
 );
 
-  localparam int JOB_PTR_W = $clog2(RSC_JOBS);
-  localparam int JOB_CNT_W = JOB_PTR_W + 1;
-  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
-  localparam int ENTRY_CNT_W = ENTRY_PTR_W + 1;
+  localparam int JOB_CNT_W = $clog2(RSC_JOBS + 1);
+  localparam int ENTRY_CNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STORE_COUNT_W = $clog2(JOB_DEPTH * WINDOW_RES) + 1;
@@ -73,14 +71,15 @@ module tgl_iter
   } read_meta_t;
 
   typedef struct packed {
+    queued_t    entry;
+    read_meta_t meta;
+  } read_t;
+
+  typedef struct packed {
     re_sb_t            sb;
     logic [PERM_W-1:0] perm;
     logic              job_error;
   } side_t;
-
-  if ((RSC_JOBS & (RSC_JOBS - 1)) != 0 || (ENTRY_DEPTH & (ENTRY_DEPTH - 1)) != 0) begin : g_depth_check
-    $error("RSC_JOBS and ENTRY_DEPTH must be powers of two");
-  end
 
   logic reset;
 
@@ -128,33 +127,15 @@ module tgl_iter
   end
 
   // RESCORE JOBS
-  job_t                 jobs      [RSC_JOBS];
-  logic [JOB_PTR_W-1:0] job_wr;
-  logic [JOB_PTR_W-1:0] job_rd;
-  logic [JOB_CNT_W-1:0] job_count;
   logic                 job_push;
   logic                 job_pop;
+  logic                 job_valid;
+  logic [JOB_CNT_W-1:0] job_count;
+  job_t                 new_job;
   job_t                 head_job;
 
-  assign rsc.ready = job_count != JOB_CNT_W'(RSC_JOBS);
-  assign job_push  = rsc.valid && rsc.ready;
-  assign head_job  = jobs[job_rd];
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      job_wr <= '0;
-      job_rd <= '0;
-      job_count <= '0;
-    end else begin
-      if (job_push) job_wr <= job_wr + 1'b1;
-      if (job_pop) job_rd <= job_rd + 1'b1;
-      job_count <= job_count + JOB_CNT_W'(job_push) - JOB_CNT_W'(job_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_push) begin
-      jobs[job_wr] <= '{
+  assign job_push = rsc.valid && rsc.ready;
+  assign new_job = '{
           slot: rsc.slot,
           tag: rsc.tag,
           win_base: rsc.win_base,
@@ -163,8 +144,22 @@ module tgl_iter
           modulation: rsc.modulation,
           store_mark: rsc.store_mark
       };
-    end
-  end
+
+  tgl_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(RSC_JOBS)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl.dp_reset),
+      .push     (job_push),
+      .push_data(new_job),
+      .pop      (job_pop),
+      .head     (head_job),
+      .valid    (job_valid),
+      .room     (rsc.ready),
+      .count    (job_count)
+  );
 
   // READER
   // The head job reads once every store RE listed before it has been written. The check is
@@ -195,7 +190,7 @@ module tgl_iter
       read_q <= 1'b0;
       entry_used <= '0;
     end else begin
-      order_ok <= (job_count != '0) && !job_pop && !store_lead[STORE_COUNT_W-1];
+      order_ok <= job_valid && !job_pop && !store_lead[STORE_COUNT_W-1];
       if (read_go) read_index <= read_last ? '0 : read_index + 1'b1;
       read_q <= read_go;
       entry_used <= entry_used + ENTRY_CNT_W'(read_go) - ENTRY_CNT_W'(issue);
@@ -257,12 +252,11 @@ module tgl_iter
   end
 
   // ENTRY QUEUE AND A PRIORI REQUESTS
-  queued_t                      entry_q     [ENTRY_DEPTH];
-  read_meta_t                   entry_meta_q[ENTRY_DEPTH];
-  logic       [ENTRY_PTR_W-1:0] entry_wr;
-  logic       [ENTRY_PTR_W-1:0] entry_rd;
+  read_t                        read_item;
+  read_t                        head_item;
   logic       [ENTRY_CNT_W-1:0] entry_count;
   logic                         entry_valid;
+  logic                         entry_room;
   queued_t                      entry_head;
   read_meta_t                   meta_head;
   logic       [    BYTES_W-1:0] read_bytes;
@@ -278,38 +272,41 @@ module tgl_iter
 
   assign apr.req_valid = read_q;
   assign apr.req_bytes = read_bytes;
-  assign apr.req_last  = read_meta.last_of_job;
+  assign apr.req_last = read_meta.last_of_job;
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      entry_wr <= '0;
-      entry_rd <= '0;
-      entry_count <= '0;
-    end else begin
-      if (read_q) entry_wr <= entry_wr + 1'b1;
-      if (issue) entry_rd <= entry_rd + 1'b1;
-      entry_count <= entry_count + ENTRY_CNT_W'(read_q) - ENTRY_CNT_W'(issue);
-    end
-  end
+  assign read_item = '{entry: queued_entry, meta: read_meta};
+  assign entry_head = head_item.entry;
+  assign meta_head = head_item.meta;
 
-  always_ff @(posedge clk) begin
-    if (read_q) begin
-      entry_q[entry_wr] <= queued_entry;
-      entry_meta_q[entry_wr] <= read_meta;
-    end
-  end
-
-  assign entry_valid = entry_count != '0;
-  assign entry_head  = entry_q[entry_rd];
-  assign meta_head   = entry_meta_q[entry_rd];
+  tgl_fifo #(
+      .WIDTH($bits(read_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entry_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl.dp_reset),
+      .push     (read_q),
+      .push_data(read_item),
+      .pop      (issue),
+      .head     (head_item),
+      .valid    (entry_valid),
+      .room     (entry_room),
+      .count    (entry_count)
+  );
 
   // ISSUE
-  logic  [OUT_CNT_W-1:0] out_used;  // REs in the rescore pipeline and the output queue
+  // The sideband waits in the side queue from issue to output instead of riding through the
+  // rescore pipeline. The queue counts the REs in the pipeline and in the output queue, so its room
+  // is the credit for a new issue.
+  logic  [OUT_CNT_W-1:0] out_used;
+  logic                  out_room;
   logic                  out_pop;
   side_t                 issue_side;
+  side_t                 out_side;
+  logic                  side_valid;
   logic                  issue_erased;
 
-  assign issue = entry_valid && apr.rsp_valid && (out_used != OUT_CNT_W'(OUT_DEPTH));
+  assign issue = entry_valid && apr.rsp_valid && out_room;
   assign apr.rsp_ready = issue;
   assign issue_erased = entry_head.refused || apr.rsp_missing;
 
@@ -338,19 +335,27 @@ module tgl_iter
     };
   end
 
-  always_ff @(posedge clk) begin
-    if (reset) out_used <= '0;
-    else out_used <= out_used + OUT_CNT_W'(issue) - OUT_CNT_W'(out_pop);
-  end
+  tgl_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_side_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl.dp_reset),
+      .push     (issue),
+      .push_data(issue_side),
+      .pop      (out_pop),
+      .head     (out_side),
+      .valid    (side_valid),
+      .room     (out_room),
+      .count    (out_used)
+  );
 
   // RESCORING
-  logic                                   done_valid;
-  logic  [MAX_LAYERS-1:0][7:0][LLR_W-1:0] done_llr;
-  side_t                                  done_side;
+  logic                                  done_valid;
+  logic [MAX_LAYERS-1:0][7:0][LLR_W-1:0] done_llr;
 
-  tgl_iter_rescore #(
-      .SIDE_W($bits(side_t))
-  ) u_rescore (
+  tgl_iter_rescore u_rescore (
       .clk          (clk),
       .rst_n        (rst_n),
       .dp_reset     (ctl.dp_reset),
@@ -364,25 +369,24 @@ module tgl_iter
       .in_modulation(meta_head.modulation),
       .in_apr       (apr.rsp_llr),
       .in_erased    (issue_erased),
-      .in_side      (issue_side),
       .out_valid    (done_valid),
-      .out_llr      (done_llr),
-      .out_side     (done_side)
+      .out_llr      (done_llr)
   );
 
   // OUTPUT QUEUE
-  side_t out_side_q[OUT_DEPTH];
-  logic [OUT_DEPTH-1:0][MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q;  // packed, so it stays in flops
+  // The LLRs keep a packed array of their own, so they stay in flops. Both queues fill in issue
+  // order, so an RE's LLRs and its sideband leave their heads together.
+  logic [OUT_DEPTH-1:0][MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q;
   logic [OUT_PTR_W-1:0] out_wr;
   logic [OUT_PTR_W-1:0] out_rd;
   logic [OUT_CNT_W-1:0] out_count;
 
   assign out_pop = res.valid && res.ready;
   assign res.valid = out_count != '0;
-  assign res.sb = out_side_q[out_rd].sb;
-  assign res.perm = out_side_q[out_rd].perm;
+  assign res.sb = out_side.sb;
+  assign res.perm = out_side.perm;
   assign res.llr = out_llr_q[out_rd];
-  assign res.job_error = out_side_q[out_rd].job_error;
+  assign res.job_error = out_side.job_error;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -397,10 +401,12 @@ module tgl_iter
   end
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
-      out_side_q[out_wr] <= done_side;
-      out_llr_q[out_wr]  <= done_llr;
-    end
+    if (done_valid) out_llr_q[out_wr] <= done_llr;
   end
+
+  // The bound checkers watch the counts, and the read-ahead limit keeps the entry queue from filling.
+  logic unused_flags;
+
+  assign unused_flags = ^{job_count, entry_room, entry_count, out_used, side_valid};
 
 endmodule

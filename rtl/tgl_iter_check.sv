@@ -31,21 +31,24 @@ module tgl_iter_check
     input re_sb_t                                           res_sb,
     input logic   [$bits(re_sb_t)+PERM_W+MAX_LAYERS*64-1:0] res_beat,
 
-    input logic                           write_valid,
-    input logic [              WIN_W-1:0] write_addr,
-    input logic [      STORE_COUNT_W-1:0] store_written,
-    input logic [         WINDOW_RES-1:0] entry_written,
-    input logic                           read_go,
-    input logic [                WIN_W:0] read_index,
-    input logic [     $clog2(RSC_JOBS):0] job_count,
-    input logic [  $clog2(ENTRY_DEPTH):0] entry_used,
-    input logic [  $clog2(ENTRY_DEPTH):0] entry_count,
-    input logic [$clog2(OUT_DEPTH+1)-1:0] out_used,
-    input logic [$clog2(OUT_DEPTH+1)-1:0] out_count
+    input logic                             write_valid,
+    input logic [                WIN_W-1:0] write_addr,
+    input logic [        STORE_COUNT_W-1:0] store_written,
+    input logic [           WINDOW_RES-1:0] entry_written,
+    input logic                             read_go,
+    input logic [                  WIN_W:0] read_index,
+    input logic [   $clog2(RSC_JOBS+1)-1:0] job_count,
+    input logic [$clog2(ENTRY_DEPTH+1)-1:0] entry_used,
+    input logic [$clog2(ENTRY_DEPTH+1)-1:0] entry_count,
+    input logic                             issue,
+    input logic                             done_valid,
+    input logic [  $clog2(OUT_DEPTH+1)-1:0] out_used,
+    input logic [  $clog2(OUT_DEPTH+1)-1:0] out_count
 );
 
   localparam int TRACK = 32;  // rescore jobs handed over and not yet output
   localparam int TRACK_W = $clog2(TRACK);
+  localparam int RESCORE_LATENCY = 17;
 
   logic reset;
 
@@ -161,6 +164,14 @@ module tgl_iter_check
   assert property (@(posedge clk) disable iff (reset) 32'(out_used) <= OUT_DEPTH && out_count <= out_used)
   else $error("output queue overflow");
 
+  // The side queue is filled at issue and the LLR queue at the end of the pipeline, and the two meet
+  // by position. That holds only while every issued RE leaves the pipeline once, in order.
+  assert property (@(posedge clk) disable iff (reset) issue |-> ##RESCORE_LATENCY done_valid)
+  else $error("issued RE did not leave the rescore pipeline %0d cycles later", RESCORE_LATENCY);
+
+  assert property (@(posedge clk) disable iff (reset) done_valid |-> $past(issue, RESCORE_LATENCY))
+  else $error("rescore pipeline output without an issue %0d cycles before", RESCORE_LATENCY);
+
   assert property (@(posedge clk) disable iff (reset) 32'(handed) <= TRACK)
   else $error("checker job list overflow");
 
@@ -252,6 +263,8 @@ bind tgl_iter tgl_iter_check #(
     .job_count     (job_count),
     .entry_used    (entry_used),
     .entry_count   (entry_count),
+    .issue         (issue),
+    .done_valid    (done_valid),
     .out_used      (out_used),
     .out_count     (out_count)
 );

@@ -1,9 +1,7 @@
 // Extrinsic list LLRs of one window entry and its a priori LLRs, fully pipelined.
 module tgl_iter_rescore
   import tgl_pkg::*;
-#(
-    parameter int SIDE_W = 1  // sideband carried from input to output
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic dp_reset,
@@ -17,10 +15,8 @@ module tgl_iter_rescore
     input mod_e in_modulation,
     input logic [MAX_LAYERS*8-1:0][APR_W-1:0] in_apr,  // NR order, packed as on s_apr
     input logic in_erased,
-    input logic [SIDE_W-1:0] in_side,
     output logic out_valid,
-    output logic [MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr,  // [sorted layer][bit]
-    output logic [SIDE_W-1:0] out_side
+    output logic [MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr  // [sorted layer][bit]
 );
 
   localparam int BITS = MAX_LAYERS * 8;
@@ -34,6 +30,9 @@ module tgl_iter_rescore
   localparam int DIFF_W = SCORE_W + 1;
   localparam int ROUND_SHIFT = 22;
   localparam int ROUNDED_W = DIFF_W - ROUND_SHIFT;
+  localparam int HALF_SHIFT = ROUND_SHIFT - 1;
+  localparam int HALF_W = DIFF_W - HALF_SHIFT;  // difference in units of 2^21
+  localparam int LLR_WIDE_W = ROUNDED_W + 1;
   localparam int INDEX_W = $clog2(MAX_K);
   localparam int KEY_W = 1 + SCORE_W + INDEX_W;
 
@@ -46,7 +45,6 @@ module tgl_iter_rescore
     logic [LAYER_W-1:0]                    layers;
     mod_e                                  modulation;
     logic                                  erased;
-    logic [SIDE_W-1:0]                     side;
   } carry_t;
 
   // Sideband after the labels are gathered
@@ -55,8 +53,14 @@ module tgl_iter_rescore
     logic [LAYER_W-1:0]                    layers;
     mod_e                                  modulation;
     logic                                  erased;
-    logic [SIDE_W-1:0]                     side;
   } late_carry_t;
+
+  // Sideband after the a priori term is taken off
+  typedef struct packed {
+    logic [LAYER_W-1:0] layers;
+    mod_e               modulation;
+    logic               erased;
+  } shape_t;
 
   localparam int CARRY_W = $bits(carry_t);
 
@@ -104,8 +108,7 @@ module tgl_iter_rescore
         bits: in_bits,
         layers: in_layers,
         modulation: in_modulation,
-        erased: in_erased,
-        side: in_side
+        erased: in_erased
     };
     s1_cand_valid <= in_cand_valid;
     s1_delta <= in_delta;
@@ -301,8 +304,7 @@ module tgl_iter_rescore
         apr: sort_carry.apr,
         layers: sort_carry.layers,
         modulation: sort_carry.modulation,
-        erased: sort_carry.erased,
-        side: sort_carry.side
+        erased: sort_carry.erased
     };
     for (int rank = 0; rank < MAX_K; rank++) begin
       logic [INDEX_W-1:0] cand;
@@ -316,12 +318,15 @@ module tgl_iter_rescore
   end
 
   // STAGE 14: BEST CANDIDATE OF EACH BIT CLASS
-  logic                                s13_valid;
-  late_carry_t                         s13_carry;
-  logic        [BITS-1:0]              s13_has0;
-  logic        [BITS-1:0]              s13_has1;
-  logic        [BITS-1:0][SCORE_W-1:0] s13_best0;  // negated scores
-  logic        [BITS-1:0][SCORE_W-1:0] s13_best1;
+  // Only the rank of each class's best candidate is registered, and its score is looked up from
+  // the eight sorted scores in the next stage, to avoid registering 128 copies of 43-bit scores.
+  logic                                 s13_valid;
+  late_carry_t                          s13_carry;
+  logic        [MAX_K-1:0][SCORE_W-1:0] s13_neg_score;
+  logic        [ BITS-1:0]              s13_has0;
+  logic        [ BITS-1:0]              s13_has1;
+  logic        [ BITS-1:0][INDEX_W-1:0] s13_rank0;
+  logic        [ BITS-1:0][INDEX_W-1:0] s13_rank1;
 
   always_ff @(posedge clk) begin
     if (reset) s13_valid <= 1'b0;
@@ -330,36 +335,35 @@ module tgl_iter_rescore
 
   always_ff @(posedge clk) begin
     s13_carry <= s12_carry;
+    s13_neg_score <= s12_neg_score;
     for (int bit_index = 0; bit_index < BITS; bit_index++) begin
       logic [  MAX_K-1:0] zero_mask;
       logic [  MAX_K-1:0] one_mask;
-      logic [  MAX_K-1:0] zero_first;
-      logic [  MAX_K-1:0] one_first;
-      logic [SCORE_W-1:0] zero_score;
-      logic [SCORE_W-1:0] one_score;
-      zero_mask  = s12_present & ~s12_labels[bit_index];
-      one_mask   = s12_present & s12_labels[bit_index];
-      zero_first = zero_mask & ~(zero_mask - 1'b1);
-      one_first  = one_mask & ~(one_mask - 1'b1);
-      zero_score = '0;
-      one_score  = '0;
-      for (int rank = 0; rank < MAX_K; rank++) begin
-        zero_score |= {SCORE_W{zero_first[rank]}} & s12_neg_score[rank];
-        one_score |= {SCORE_W{one_first[rank]}} & s12_neg_score[rank];
+      logic [INDEX_W-1:0] zero_rank;
+      logic [INDEX_W-1:0] one_rank;
+      zero_mask = s12_present & ~s12_labels[bit_index];
+      one_mask  = s12_present & s12_labels[bit_index];
+      zero_rank = '0;
+      one_rank  = '0;
+      for (int rank = MAX_K - 1; rank >= 0; rank--) begin
+        if (zero_mask[rank]) zero_rank = INDEX_W'(rank);
+        if (one_mask[rank]) one_rank = INDEX_W'(rank);
       end
       s13_has0[bit_index]  <= zero_mask != '0;
       s13_has1[bit_index]  <= one_mask != '0;
-      s13_best0[bit_index] <= zero_score;
-      s13_best1[bit_index] <= one_score;
+      s13_rank0[bit_index] <= zero_rank;
+      s13_rank1[bit_index] <= one_rank;
     end
   end
 
   // STAGE 15: CLASS DIFFERENCE
+  // Bits of the difference below 2^21 cannot move the rounding at 2^22, so they are not registered.
+  // The difference of a bit without both classes is never used.
   logic                               s14_valid;
   late_carry_t                        s14_carry;
   logic        [BITS-1:0]             s14_has0;
   logic        [BITS-1:0]             s14_has1;
-  logic        [BITS-1:0][DIFF_W-1:0] s14_diff;
+  logic        [BITS-1:0][HALF_W-1:0] s14_half;
 
   always_ff @(posedge clk) begin
     if (reset) s14_valid <= 1'b0;
@@ -371,17 +375,21 @@ module tgl_iter_rescore
     s14_has0  <= s13_has0;
     s14_has1  <= s13_has1;
     for (int bit_index = 0; bit_index < BITS; bit_index++) begin
-      s14_diff[bit_index] <= DIFF_W'($signed(s13_best1[bit_index])) -
-          DIFF_W'($signed(s13_best0[bit_index]));
+      logic signed [DIFF_W-1:0] diff;
+      diff = DIFF_W'($signed(s13_neg_score[s13_rank1[bit_index]])) -
+          DIFF_W'($signed(s13_neg_score[s13_rank0[bit_index]]));
+      s14_half[bit_index] <= HALF_W'(diff >>> HALF_SHIFT);
     end
   end
 
-  // STAGE 16: ROUNDING
-  logic                                  s15_valid;
-  late_carry_t                           s15_carry;
-  logic        [BITS-1:0]                s15_has0;
-  logic        [BITS-1:0]                s15_has1;
-  logic        [BITS-1:0][ROUNDED_W-1:0] s15_rounded;
+  // STAGE 16: ROUNDING, OWN A PRIORI TERM
+  // The rounding bias of 2^21 is a carry into bit 0 of the registered difference. rnd(x - 2^22 A, 22)
+  // is rnd(x, 22) - A because the rounding is a floor after the bias.
+  logic                              s15_valid;
+  shape_t                            s15_shape;
+  logic   [BITS-1:0]                 s15_has0;
+  logic   [BITS-1:0]                 s15_has1;
+  logic   [BITS-1:0][LLR_WIDE_W-1:0] s15_value;
 
   always_ff @(posedge clk) begin
     if (reset) s15_valid <= 1'b0;
@@ -389,35 +397,40 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s15_carry <= s14_carry;
-    s15_has0  <= s14_has0;
-    s15_has1  <= s14_has1;
-    for (int bit_index = 0; bit_index < BITS; bit_index++) begin
-      logic signed [DIFF_W-1:0] biased;
-      biased = $signed(s14_diff[bit_index]) + (DIFF_W'(1) <<< (ROUND_SHIFT - 1));
-      s15_rounded[bit_index] <= ROUNDED_W'(biased >>> ROUND_SHIFT);
+    s15_shape <= '{
+        layers: s14_carry.layers,
+        modulation: s14_carry.modulation,
+        erased: s14_carry.erased
+    };
+    s15_has0 <= s14_has0;
+    s15_has1 <= s14_has1;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        logic        [   HALF_W-1:0] biased;
+        logic signed [ROUNDED_W-1:0] rounded;
+        int                          flat;
+        flat = 8 * layer + bit_index;
+        biased = s14_half[flat] + 1'b1;
+        rounded = ROUNDED_W'(biased >> 1);
+        s15_value[flat] <= LLR_WIDE_W'(rounded) - LLR_WIDE_W'(apr_t'(s14_carry.apr[layer][bit_index]));
+      end
     end
   end
 
-  // STAGE 17: OWN A PRIORI TERM, CLAMP
-  // rnd(x - 2^22 A, 22) is rnd(x, 22) - A because the rounding is a floor after the bias.
-  localparam int LLR_WIDE_W = ROUNDED_W + 1;
-
+  // STAGE 17: CLAMP
   always_ff @(posedge clk) begin
     if (reset) out_valid <= 1'b0;
     else out_valid <= s15_valid;
   end
 
   always_ff @(posedge clk) begin
-    out_side <= s15_carry.side;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         logic signed [LLR_WIDE_W-1:0] value;
         logic        [     LLR_W-1:0] llr;
         int                           flat;
-        flat = 8 * layer + bit_index;
-        value = LLR_WIDE_W'($signed(s15_rounded[flat])) -
-            LLR_WIDE_W'(apr_t'(s15_carry.apr[layer][bit_index]));
+        flat  = 8 * layer + bit_index;
+        value = $signed(s15_value[flat]);
         if (s15_has0[flat] && s15_has1[flat]) begin
           if (value > LLR_WIDE_W'(LLR_CLAMP)) llr = LLR_W'(LLR_CLAMP);
           else if (value < -LLR_WIDE_W'(LLR_CLAMP)) llr = LLR_W'(-LLR_CLAMP);
@@ -429,9 +442,9 @@ module tgl_iter_rescore
         end else begin
           llr = '0;
         end
-        if (s15_carry.erased || (LAYER_W'(layer) >= s15_carry.layers)
+        if (s15_shape.erased || (LAYER_W'(layer) >= s15_shape.layers)
             || (bit_index >= bits_per_symbol(
-                s15_carry.modulation
+                s15_shape.modulation
             ))) begin
           llr = '0;
         end
