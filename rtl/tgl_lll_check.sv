@@ -29,7 +29,11 @@ module tgl_lll_check
     input logic        [       1:0]      final_start,
     input logic        [       1:0]      final_resolve,  // a group is made or dropped
     input logic        [       1:0]      final_done,
-    input logic        [       1:0][4:0] engine_n
+    input logic        [       1:0][4:0] engine_n,
+    input logic        [       1:0]      loop_resolve,   // loop stage 5 valid
+    input logic        [       1:0]      loop_stage4,
+    input logic        [       1:0]      loop_stage2,
+    input logic        [       1:0]      recip_we
 );
 
   localparam int LEVELS = MAX_LEVELS;
@@ -37,6 +41,8 @@ module tgl_lll_check
   localparam int ORDER_W = $clog2(IN_FLIGHT);
   localparam int T_BYTES = PREP_W / T_W;
   localparam int LOG_DEPTH = 4;
+  localparam int RECIP_LATENCY = 6;  // swap to its reciprocals, which the loop forwards a cycle early
+  localparam int GROUP_CYCLES = 4;
 
   logic reset;
   assign reset = !rst_n || dp_reset;
@@ -69,7 +75,22 @@ module tgl_lll_check
     ))
     else $error("engine %0d has two writers of its state in one cycle", engine);
 
-    // An overflowing group is dropped, and the groups below it still run.
+    // Issues are an even number of cycles apart, so an iteration resolves with stages 2 and 4 empty
+    // and a flush never finds an iteration in stage 2.
+    assert property (@(posedge clk) disable iff (reset)
+        loop_resolve[engine] |-> !loop_stage4[engine] && !loop_stage2[engine])
+    else $error("engine %0d resolves an iteration with stage 2 or 4 busy", engine);
+
+    assert property (@(posedge clk) disable iff (reset)
+        swap_we[engine] |-> ##RECIP_LATENCY recip_we[engine])
+    else $error("engine %0d reciprocals not %0d cycles after the swap", engine, RECIP_LATENCY);
+
+    assert property (@(posedge clk) disable iff (reset) recip_we[engine] |-> $past(
+        swap_we[engine], RECIP_LATENCY
+    ))
+    else $error("engine %0d reciprocals without a swap %0d cycles before", engine, RECIP_LATENCY);
+
+    // An overflowing group is dropped, and the groups below it still run, one slot after another.
     int resolved;
 
     always_ff @(posedge clk) begin
@@ -87,6 +108,11 @@ module tgl_lll_check
           resolved,
           int'(engine_n[engine]) - 1
       );
+
+    assert property (@(posedge clk) disable iff (reset || final_start[engine])
+        final_resolve[engine] && resolved < int'(engine_n[engine]) - 2 |->
+        ##GROUP_CYCLES final_resolve[engine])
+    else $error("engine %0d final groups not %0d cycles apart", engine, GROUP_CYCLES);
   end
 
   // The shared final size reduction commits one group at a time.
@@ -351,5 +377,9 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .final_start  ({g_engine[1].u_engine.final_start, g_engine[0].u_engine.final_start}),
     .final_resolve({u_final.g_control[1].resolve, u_final.g_control[0].resolve}),
     .final_done   ({g_engine[1].u_engine.final_done, g_engine[0].u_engine.final_done}),
-    .engine_n     ({g_engine[1].u_engine.n, g_engine[0].u_engine.n})
+    .engine_n     ({g_engine[1].u_engine.n, g_engine[0].u_engine.n}),
+    .loop_resolve ({g_engine[1].u_engine.u_loop.s5_valid, g_engine[0].u_engine.u_loop.s5_valid}),
+    .loop_stage4  ({g_engine[1].u_engine.u_loop.s4_valid, g_engine[0].u_engine.u_loop.s4_valid}),
+    .loop_stage2  ({g_engine[1].u_engine.u_loop.s2_valid, g_engine[0].u_engine.u_loop.s2_valid}),
+    .recip_we     ({g_engine[1].u_engine.recip_we, g_engine[0].u_engine.recip_we})
 );

@@ -79,14 +79,14 @@ module tgl_lll_final
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       issue[engine] = state[engine] == FINAL_RUN && !all_issued[engine] && gap[engine] == '0 &&
-          slot_start && issue_engine == ENGINE_W'(engine) && !(skip && f4_engine == ENGINE_W'(engine));
+          slot_start && issue_engine == ENGINE_W'(engine);
     end
     issue_any = |issue;
   end
 
   // The group ahead commits a cycle late, so row j is taken from its new values when it is in flight.
-  // When that group overflows instead, the group behind it is dropped from the first stage and
-  // issued again, and the other engine's groups go on.
+  // The row as it stands is kept beside it, because the group ahead may still overflow and leave the
+  // row unchanged.
   rsum_t f4_r_new[DIM][DIM];
   rvec_t row_j;
   logic [DIM_W-1:0] issue_j;
@@ -106,6 +106,7 @@ module tgl_lll_final
   logic [ENGINE_W-1:0] f1_engine;
   logic [DIM_W-1:0] f1_j;
   rvec_t f1_row;
+  rvec_t f1_row_kept;  // row j without the group ahead
   logic [RECIP_W-1:0] f1_recip;
   logic f1_b_zero;
 
@@ -116,48 +117,71 @@ module tgl_lll_final
 
   always_ff @(posedge clk) begin
     if (issue_any) begin
-      f1_engine <= issue_engine;
-      f1_j      <= issue_j;
-      f1_row    <= row_j;
-      f1_recip  <= recip[issue_engine][issue_j];
-      f1_b_zero <= row_j[issue_j] == '0;
+      f1_engine   <= issue_engine;
+      f1_j        <= issue_j;
+      f1_row      <= row_j;
+      f1_row_kept <= r[issue_engine][issue_j];
+      f1_recip    <= recip[issue_engine][issue_j];
+      f1_b_zero   <= row_j[issue_j] == '0;
     end
   end
 
   // MU PRODUCTS
+  // Both rows are multiplied and rounded, and the overflow of the group ahead, known in this stage,
+  // picks one at the end of the next. Dropping and issuing the group again would cost the engine a
+  // slot per overflow.
   logic f2_valid;
   logic [ENGINE_W-1:0] f2_engine;
   logic [DIM_W-1:0] f2_j;
   mu_product_t f2_product[DIM];
+  mu_product_t f2_product_kept[DIM];
   logic f2_b_zero;
   logic f2_singular;
+  logic f2_singular_kept;
+  logic f2_ahead_over;
 
   always_ff @(posedge clk) begin
     if (reset) f2_valid <= 1'b0;
-    else f2_valid <= f1_valid && !(skip && f1_engine == f4_engine);
+    else f2_valid <= f1_valid;
   end
 
   always_ff @(posedge clk) begin
-    f2_engine   <= f1_engine;
-    f2_j        <= f1_j;
-    f2_b_zero   <= f1_b_zero;
-    f2_singular <= 1'b0;
+    f2_engine        <= f1_engine;
+    f2_j             <= f1_j;
+    f2_b_zero        <= f1_b_zero;
+    f2_ahead_over    <= skip && f1_engine == f4_engine;
+    f2_singular      <= 1'b0;
+    f2_singular_kept <= 1'b0;
     for (int col = 0; col < DIM; col++) begin
-      if (col > int'(f1_j) && col < int'(n[f1_engine]) && f1_row[col] != '0) begin
-        f2_singular <= f1_b_zero;
+      if (col > int'(f1_j) && col < int'(n[f1_engine])) begin
+        if (f1_row[col] != '0) f2_singular <= f1_b_zero;
+        if (f1_row_kept[col] != '0) f2_singular_kept <= f1_b_zero;
       end
     end
-    for (int col = 0; col < DIM; col++) f2_product[col] <= mu_product(f1_row[col], f1_recip);
+    for (int col = 0; col < DIM; col++) begin
+      f2_product[col]      <= mu_product(f1_row[col], f1_recip);
+      f2_product_kept[col] <= mu_product(f1_row_kept[col], f1_recip);
+    end
   end
 
   // MU AND OPERAND READ
+  // The choice between the two rows is made after rounding, because its select fans out to every
+  // column and would otherwise sit in front of the adders.
   logic signed [WIDE_W-1:0] mu_wide[DIM];
+  logic signed [WIDE_W-1:0] mu_wide_kept[DIM];
   logic [DIM-1:0] active;
+  logic mu_over;
+  logic mu_over_kept;
 
   always_comb begin
+    mu_over = 1'b0;
+    mu_over_kept = 1'b0;
     for (int col = 0; col < DIM; col++) begin
       mu_wide[col] = mu_round(f2_product[col]);
-      active[col]  = col > int'(f2_j) && col < int'(n[f2_engine]) && !f2_b_zero;
+      mu_wide_kept[col] = mu_round(f2_product_kept[col]);
+      active[col] = col > int'(f2_j) && col < int'(n[f2_engine]) && !f2_b_zero;
+      if (active[col] && mu_overflows(mu_wide[col])) mu_over = 1'b1;
+      if (active[col] && mu_overflows(mu_wide_kept[col])) mu_over_kept = 1'b1;
     end
   end
 
@@ -179,11 +203,12 @@ module tgl_lll_final
   always_ff @(posedge clk) begin
     f3_engine <= f2_engine;
     f3_j <= f2_j;
-    f3_singular <= f2_singular;
-    f3_mu_over <= 1'b0;
+    f3_singular <= f2_ahead_over ? f2_singular_kept : f2_singular;
+    f3_mu_over <= f2_ahead_over ? mu_over_kept : mu_over;
     for (int col = 0; col < DIM; col++) begin
-      f3_mu[col] <= active[col] ? mu_wide[col][MU_W-1:0] : '0;
-      if (active[col] && mu_overflows(mu_wide[col])) f3_mu_over <= 1'b1;
+      if (!active[col]) f3_mu[col] <= '0;
+      else if (f2_ahead_over) f3_mu[col] <= mu_wide_kept[col][MU_W-1:0];
+      else f3_mu[col] <= mu_wide[col][MU_W-1:0];
     end
     for (int row = 0; row < DIM; row++) begin
       f3_col_r[row] <= r[f2_engine][row][f2_j];
@@ -325,12 +350,7 @@ module tgl_lll_final
           gap[engine] <= gap[engine] - 1'b1;
         end
         if (resolve && f4_singular) degenerate[engine] <= 1'b1;
-        if (resolve && group_over) begin
-          overflow[engine]   <= 1'b1;
-          next_j[engine]     <= f4_j - 1'b1;
-          all_issued[engine] <= f4_j == '0;
-          gap[engine]        <= '0;
-        end
+        if (resolve && group_over) overflow[engine] <= 1'b1;
         if (resolve && f4_j == '0) state[engine] <= FINAL_DONE;
       end
     end

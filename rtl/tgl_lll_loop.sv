@@ -48,6 +48,7 @@ module tgl_lll_loop
   localparam int ABS_GROUP_SIZE = DIM / ABS_GROUPS;
   localparam int ABS_PART_W = T_W + 1;
   localparam int PROD_W = 2 * DATA_W;
+  localparam int RECIP_LATENCY = 6;  // of tgl_nr_recip, asserted in the checker
 
   typedef enum logic [1:0] {
     LOOP_IDLE = 2'd0,
@@ -73,6 +74,8 @@ module tgl_lll_loop
   logic [DIM_W-1:0] issue_k;
   logic issued;
   logic [DIM-1:0] recip_ready;
+  logic [DIM-1:0] recip_soon;  // arrives in the next cycle
+  logic [DIM-1:0] recip_usable;
   logic swap_start;
   logic stop;
   logic finish;
@@ -80,7 +83,8 @@ module tgl_lll_loop
   // ISSUE
   // A new k is issued every other cycle on the guess that the iteration ahead keeps its pair.
   assign issue_k = DIM_W'(next_k);
-  assign issue = state == LOOP_RUN && !issued && next_k < n && recip_ready[issue_k-1'b1] && !flush;
+  assign recip_usable = recip_ready | recip_soon;
+  assign issue = state == LOOP_RUN && !issued && next_k < n && recip_usable[issue_k-1'b1] && !flush;
 
   logic s1_valid;
   logic [DIM_W-1:0] s1_k;
@@ -88,6 +92,8 @@ module tgl_lll_loop
   word_t s1_b;
   word_t s1_c;
   logic [RECIP_W-1:0] s1_recip;
+  logic s1_recip_late;  // taken from the upper reciprocal unit in this stage
+  logic [RECIP_W-1:0] s1_recip_used;
 
   always_ff @(posedge clk) begin
     if (reset || flush) s1_valid <= 1'b0;
@@ -96,13 +102,18 @@ module tgl_lll_loop
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_k     <= issue_k;
-      s1_a     <= r[issue_k-1'b1][issue_k];
-      s1_b     <= r[issue_k-1'b1][issue_k-1'b1];
-      s1_c     <= r[issue_k][issue_k];
-      s1_recip <= recip[issue_k-1'b1];
+      s1_k          <= issue_k;
+      s1_a          <= r[issue_k-1'b1][issue_k];
+      s1_b          <= r[issue_k-1'b1][issue_k-1'b1];
+      s1_c          <= r[issue_k][issue_k];
+      s1_recip      <= recip[issue_k-1'b1];
+      s1_recip_late <= !recip_ready[issue_k-1'b1];
     end
   end
+
+  // The new reciprocal of row k-1 is forwarded in the cycle it arrives, which saves the iteration at k
+  // two cycles. The one of row k is needed no earlier than it is written.
+  assign s1_recip_used = s1_recip_late ? recip_upper : s1_recip;
 
   // MU PRODUCTS AND SQUARES
   logic s2_valid;
@@ -123,7 +134,7 @@ module tgl_lll_loop
 
   always_ff @(posedge clk) begin
     s2_k       <= s1_k;
-    s2_product <= mu_product(s1_a, s1_recip);
+    s2_product <= mu_product(s1_a, s1_recip_used);
     s2_b2      <= square_t'(s1_b * s1_b);
     s2_c2      <= square_t'(s1_c * s1_c);
     s2_b_zero  <= s1_b == '0;
@@ -564,5 +575,17 @@ module tgl_lll_loop
   );
 
   assign recip_we = recip_upper_valid && recip_lower_valid;
+
+  logic [RECIP_LATENCY-2:0] recip_pending;  // swaps on their way through the units
+
+  always_ff @(posedge clk) begin
+    if (reset || start) recip_pending <= '0;
+    else recip_pending <= {recip_pending[RECIP_LATENCY-3:0], swap_fire};
+  end
+
+  always_comb begin
+    recip_soon = '0;
+    if (recip_pending[RECIP_LATENCY-2]) recip_soon[recip_k-1'b1] = 1'b1;
+  end
 
 endmodule

@@ -17,10 +17,13 @@ OUT_BEAT_W = 532  # status [530:520], kind, index, data
 COLUMN_NORM_MAX = 20.0  # keeps R inside S5.10
 SLOW_ITERATIONS = 46  # of at most 48 loop passes at 8 layers and a cap of 16
 SLOW_CONTEXTS = 24
+WORST_DRAWS = 96  # cap-heavy channels searched for the longest latency
+WORST_CONTEXTS = 4
 GRID_ROUNDS = 3
 SIGMA_PART_FRAC = 20
 
 PHASES = ("random", "interval", "back_to_back", "hard_reset", "datapath_reset")
+TIMING_FIELDS = ("levels", "passes", "first_swaps", "later_swaps", "waits", "saturated", "skipped")
 
 
 # CHANNELS
@@ -60,12 +63,66 @@ def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=N
             "cap": cap, "want": want, "displacement": displacement}
 
 
-def meets(want, reduced):
+def meets(want, reduced, events):
     if want is None:
         return True
     if want == "slow":
         return reduced["iterations"] >= SLOW_ITERATIONS and not reduced["overflow"]
+    if want in events:
+        return events[want] > 0
     return bool(reduced[want])
+
+
+# LOOP EVENTS
+
+def loop_passes(real, layers, modulation, cap):
+    """The k and outcome of every loop pass, replayed on the model's own state: "keep", "swap", "end"
+    (a stop on cap, overflow or a degenerate pair) or "saturate" (a stop on a swap that would saturate)."""
+    state = lll._State(real, layers, modulation)
+    passes = []
+    k = 1
+    swaps = 0
+    while k < state.n:
+        if not state.size_reduce_group(k - 1, [k]):
+            passes.append((k, "end"))
+            break
+        r = state.r
+        if 3 * r[k - 1][k - 1] ** 2 <= 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2):
+            passes.append((k, "keep"))
+            k += 1
+            continue
+        if swaps == int(cap) or r[k - 1][k] ** 2 + r[k][k] ** 2 < lll.RHO2_MIN:
+            passes.append((k, "end"))
+            break
+        if not state.swap(k):
+            passes.append((k, "saturate"))
+            break
+        passes.append((k, "swap"))
+        swaps += 1
+        k = max(k - 1, 1)
+    return passes
+
+
+def latency_events(passes, reduced, layers):
+    """Counts of the events that set the reduction latency (see the testbench for the cycles)."""
+    if len(passes) != reduced["iterations"] or [k for k, outcome in passes if outcome == "swap"] != \
+            [k for k, _, _ in reduced["rotations"]]:
+        raise RuntimeError("loop replay differs from the model")
+    waits = 0
+    for n, (k, outcome) in enumerate(passes[:-2]):
+        if outcome == "swap" and k >= 2 and passes[n + 1][1] == "keep":
+            waits += 1
+    return {"levels": min(2 * layers, MAX_LEVELS), "passes": len(passes),
+            "first_swaps": sum(1 for k, outcome in passes if outcome == "swap" and k == 1),
+            "later_swaps": sum(1 for k, outcome in passes if outcome == "swap" and k >= 2),
+            "waits": waits, "saturated": int(passes[-1][1] == "saturate") if passes else 0,
+            "skipped": sum(1 for j in reduced["skipped"] if j > 0)}
+
+
+def cost(events):
+    """Loop cycles of the events, for the search only. The testbench holds the formula it checks."""
+    return (2 * events["passes"] + 20 * events["later_swaps"] + 24 * events["first_swaps"] + 2 * events["waits"]
+            + 16 * events["saturated"])
 
 
 def build(rng, specs):
@@ -94,10 +151,21 @@ def build(rng, specs):
                 real["d"] = np.array([item["displacement"] * (1 if n % 3 else -1) for n in range(16)],
                                      dtype=np.int64)
             reduced = lll.reduce(real, item["layers"], item["modulation"], item["cap"])
-            if meets(item["want"], reduced):
-                done[n] = {"spec": item, "channel": h, "ctx": ctx, "real": real, "reduced": reduced}
+            events = latency_events(loop_passes(real, item["layers"], item["modulation"], item["cap"]), reduced,
+                                    item["layers"])
+            if meets(item["want"], reduced, events):
+                done[n] = {"spec": item, "channel": h, "ctx": ctx, "real": real, "reduced": reduced,
+                           "events": events}
     missing = [specs[n] for n, item in enumerate(done) if item is None]
     raise RuntimeError("no channel found for {}".format(missing))
+
+
+def worst(rng, draws, keep):
+    """The contexts of the longest loops among many cap-heavy draws at 8 layers and the default cap."""
+    kinds = [spec("heavy", 8, 16, int(rng.integers(0, 4)), int(rng.choice([0, 16, 164])), 16) for _ in range(draws)]
+    items = build(rng, kinds)
+    items.sort(key=lambda item: -cost(item["events"]))
+    return items[:keep]
 
 
 def random_specs(rng, count):
@@ -151,10 +219,16 @@ def plan(rng):
     order = rng.permutation(len(phases["random"]))
     phases["random"] = [phases["random"][n] for n in order]
 
-    # The latency and the interval are measured on the contexts that run the loop longest.
+    # The latency and the interval are measured on the contexts that run the loop longest. The interval
+    # phase also holds loops that end on a saturating swap and final groups that overflow, so that their
+    # latency is checked like every other.
     for name in ("interval", "back_to_back"):
         phases[name] = [spec("heavy", 8, 16, int(rng.integers(0, 2)), 16, 16, "slow") for _ in range(SLOW_CONTEXTS)]
         phases[name] += random_specs(rng, 8)
+    phases["interval"] += [spec("heavy", 8, 16, QAM64, 16, 16, "saturated", displacement=31000),
+                           spec("heavy", 5, 10, QPSK, 164, 16, "saturated", displacement=29000),
+                           spec("heavy", 8, 16, QAM256, 16, 16, "skipped"),
+                           spec("heavy", 8, 16, QAM64, 16, 255, "skipped")]
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
@@ -227,8 +301,14 @@ def channel_lines(item):
             for k in range(MAX_PORTS)]
 
 
+def timing_line(events):
+    fields = [events[name] for name in TIMING_FIELDS]
+    return hex_word(pack_words(fields, 16), 16 * len(TIMING_FIELDS))
+
+
 def write(out_dir, rng, phases, items):
-    files = {"plan.hex": [], "hdr.hex": [], "in.hex": [], "out.hex": [], "channel.hex": [], "extension.hex": []}
+    files = {"plan.hex": [], "hdr.hex": [], "in.hex": [], "out.hex": [], "channel.hex": [], "extension.hex": [],
+             "timing.hex": []}
     files["plan.hex"] = ["{:08x}".format(len(phases[name])) for name in PHASES]
     for item in items:
         reduced = item["reduced"]
@@ -239,6 +319,7 @@ def write(out_dir, rng, phases, items):
                              for kind, index, data in prep.lll_beats(reduced)]
         files["channel.hex"] += channel_lines(item)
         files["extension.hex"].append(sigma_part_line(item))
+        files["timing.hex"].append(timing_line(item["events"]))
     os.makedirs(out_dir, exist_ok=True)
     for name, lines in files.items():
         with open(os.path.join(out_dir, name), "w") as handle:
@@ -252,8 +333,10 @@ def summary(items):
             flags[name] += int(bool(item["reduced"][name]))
     swaps = max(item["reduced"]["swaps"] for item in items)
     iterations = max(item["reduced"]["iterations"] for item in items)
+    longest = max(cost(item["events"]) for item in items if item["spec"]["cap"] <= 16)
     return ("{} contexts, CAP {cap_reached}, OVERFLOW {overflow}, DEGENERATE {degenerate}, most swaps {}, "
-            "most loop passes {}").format(len(items), swaps, iterations, **flags)
+            "most loop passes {}, longest loop at a cap of 16 {} cycles").format(
+                len(items), swaps, iterations, longest, **flags)
 
 
 def main(argv=None):
@@ -263,10 +346,10 @@ def main(argv=None):
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
     phases = plan(rng)
-    items = []
-    for name in PHASES:
-        items += build(rng, phases[name])
-    write(args.out, rng, phases, items)
+    built = {name: build(rng, phases[name]) for name in PHASES}
+    built["interval"] += worst(rng, WORST_DRAWS, WORST_CONTEXTS)
+    items = [item for name in PHASES for item in built[name]]
+    write(args.out, rng, built, items)
     print(summary(items))
     return 0
 

@@ -13,6 +13,28 @@ module tb_lll;
   localparam int WATCHDOG_CYCLES = 5000;
   localparam longint TIMEOUT_CYCLES = 400_000;
 
+  // PREPARATION BUDGET
+  localparam int PREP_LIMIT = 1024;  // last s_ch beat to READY
+  // The QR array takes the first row on its 15-cycle row grid, up to 14 cycles after ingress offers
+  // it. The inserted bounds beat holds the reduction output for a cycle.
+  localparam int PREP_BEFORE = 438;  // last s_ch beat to last QR beat: ingress 12, grid 14, QR 412
+  localparam int PREP_AFTER = 4;  // last reduced beat to READY: bounds beat 1, bounds register 1, write 2
+  localparam int LLL_BUDGET = PREP_LIMIT - PREP_BEFORE - PREP_AFTER;
+
+  // LATENCY EVENTS
+  // Counts of every event that costs the reduction cycles, from the model's loop, one word a context.
+  typedef struct packed {
+    logic [15:0] skipped;      // final groups above group 0 that overflow
+    logic [15:0] saturated;    // the loop ends on a swap that would saturate
+    logic [15:0] waits;        // reciprocal waits after a swap at k >= 2
+    logic [15:0] later_swaps;  // swaps at k >= 2
+    logic [15:0] first_swaps;  // swaps at k = 1
+    logic [15:0] passes;
+    logic [15:0] levels;
+  } events_t;
+
+  localparam int TIMING_W = $bits(events_t);
+
   // PHASES
   localparam int PHASES = 5;
   localparam int PHASE_RANDOM = 0;
@@ -30,6 +52,7 @@ module tb_lll;
   logic [OUT_BEAT_W-1:0] out_mem[MAX_CONTEXTS*OUT_BEATS];
   logic [ROW_W-1:0] channel_mem[MAX_CONTEXTS*MAX_PORTS];
   logic [MAX_LEVELS*MAX_LEVELS*32-1:0] extension_mem[MAX_CONTEXTS];
+  logic [TIMING_W-1:0] timing_mem[MAX_CONTEXTS];
   int phase_first[PHASES];
   int phase_count[PHASES];
   int contexts;
@@ -58,6 +81,13 @@ module tb_lll;
     $readmemh({vector_dir, "/out.hex"}, out_mem, 0, contexts * OUT_BEATS - 1);
     $readmemh({vector_dir, "/channel.hex"}, channel_mem, 0, contexts * MAX_PORTS - 1);
     $readmemh({vector_dir, "/extension.hex"}, extension_mem, 0, contexts - 1);
+    $readmemh({vector_dir, "/timing.hex"}, timing_mem, 0, contexts - 1);
+    for (int c = 0; c < contexts; c++) begin
+      events_t events;
+      events = events_t'(timing_mem[c]);
+      if ($isunknown(timing_mem[c]) || events.levels < 2 || events.levels > MAX_LEVELS)
+        $fatal(1, "tb_lll: no latency events for context %0d in %s", c, vector_dir);
+    end
   end
 
   // CLOCK AND RESET
@@ -124,6 +154,15 @@ module tb_lll;
   int messages;
   longint last_progress;
   logic in_reset;
+  longint release_cycle;  // first cycle out of the last reset
+  logic engine_turn;  // engine of the next context
+  logic in_engine[MAX_CONTEXTS];
+  logic held[MAX_CONTEXTS];  // left behind the context ahead of it
+  longint in_release[MAX_CONTEXTS];
+  longint previous_out_last;
+  int timed;
+  int timed_mismatches;
+  int slot_waits_seen[4];
   logic sending;
   int ready_percent;
   int hold_cycles;
@@ -249,8 +288,17 @@ module tb_lll;
     in_context = 0;
     in_beat = 0;
     sending = 1'b1;
+    timed = 0;
+    timed_mismatches = 0;
+    slot_waits_seen = '{0, 0, 0, 0};
+    previous_out_last = -1000;
+    engine_turn = 1'b0;
+    release_cycle = 0;
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
       checked_ok[c] = 1'b0;
+      in_engine[c] = 1'b0;
+      held[c] = 1'b0;
+      in_release[c] = 0;
       out_status[c] = '0;
       in_last_cycle[c] = 0;
       out_last_cycle[c] = 0;
@@ -313,7 +361,9 @@ module tb_lll;
         out_beat = 0;
       end
       in_reset = 1'b1;
+      engine_turn = 1'b0;
     end else begin
+      if (in_reset) release_cycle = cycle;
       in_reset = 1'b0;
       if (prep_out.valid && prep_out.ready) begin
         last_progress = cycle;
@@ -324,6 +374,8 @@ module tb_lll;
           out_beat++;
           if (out_beat == OUT_BEATS) begin
             out_last_cycle[expected[0]] = cycle;
+            if (paced(expected[0])) check_latency(expected[0]);
+            previous_out_last = cycle;
             checked++;
             void'(expected.pop_front());
             out_beat = 0;
@@ -333,7 +385,12 @@ module tb_lll;
       if (prep_in.valid && prep_in.ready) begin
         last_progress = cycle;
         if (in_beat == 0) expected.push_back(in_context);
-        if (in_beat == IN_BEATS - 1) in_last_cycle[in_context] = cycle;
+        if (in_beat == IN_BEATS - 1) begin
+          in_last_cycle[in_context] = cycle;
+          in_engine[in_context] = engine_turn;
+          in_release[in_context] = release_cycle;
+          engine_turn = !engine_turn;
+        end
         in_taken++;
       end
     end
@@ -396,6 +453,70 @@ module tb_lll;
     end
   endtask
 
+  // LATENCY FORMULA
+  // From the last input beat, the first pass resolves after 6 cycles. Passes resolve 2 cycles apart,
+  // a swap at k >= 2 adds 20 and one at k = 1 adds 24 (the reciprocal of row 0), a reciprocal wait 2,
+  // and a loop that ends on a saturating swap waits 16 for the rotated rows. The final size reduction
+  // starts 3 cycles after the last pass, waits 0 to 3 for its engine's slot, and takes 4 cycles a
+  // group. Unload and the output register take 43 more.
+  function automatic events_t events_of(input int c);
+    return events_t'(timing_mem[c]);
+  endfunction
+
+  function automatic int loop_cycles(input events_t events);
+    return 2 * int'(events.passes) + 20 * int'(events.later_swaps) + 24 * int'(events.first_swaps) +
+        2 * int'(events.waits) + 16 * int'(events.saturated);
+  endfunction
+
+  function automatic int latency_without_slot(input events_t events);
+    return loop_cycles(events) + 4 * int'(events.levels) + 34;
+  endfunction
+
+  // A loop at cap C makes at most C swaps in at most n - 1 + 2C passes, with at most one wait a swap.
+  function automatic int worst_latency(input int levels, input int cap);
+    return 6 * (levels - 1) + 26 * cap + 41;
+  endfunction
+
+  function automatic logic paced(input int c);
+    return (c >= phase_first[PHASE_INTERVAL] && c < phase_first[PHASE_INTERVAL] + phase_count[PHASE_INTERVAL])
+        || (c >= phase_first[PHASE_BACK_TO_BACK] &&
+            c < phase_first[PHASE_BACK_TO_BACK] + phase_count[PHASE_BACK_TO_BACK]);
+  endfunction
+
+  // The engine of a context issues final groups in cycles 2e mod 4 after the reset, and the context
+  // leaves no earlier than 42 cycles after the one before it.
+  task automatic check_latency(input int c);
+    events_t events;
+    longint group_start;
+    longint due;
+    int slot_wait;
+
+    events = events_of(c);
+    group_start = in_last_cycle[c] + longint'(loop_cycles(events)) - 8;
+    slot_wait = int'(((longint'(2 * int'(in_engine[c])) - (group_start - in_release[c])) % 4 + 4) % 4);
+    due = in_last_cycle[c] + longint'(latency_without_slot(events) + slot_wait);
+    held[c] = due < previous_out_last + OUT_BEATS;
+    if (held[c]) due = previous_out_last + OUT_BEATS;
+    else slot_waits_seen[slot_wait]++;
+    timed++;
+    if (cycle != due) begin
+      timed_mismatches++;
+      fail($sformatf(
+           "context %0d left %0d cycles after its last beat, the events give %0d (%0d passes, swaps %0d at k = 1 and %0d above, %0d waits, saturated %0d, %0d levels, slot wait %0d)",
+           c,
+           cycle - in_last_cycle[c],
+           due - in_last_cycle[c],
+           events.passes,
+           events.first_swaps,
+           events.later_swaps,
+           events.waits,
+           events.saturated,
+           events.levels,
+           slot_wait
+           ));
+    end
+  endtask
+
   // WATCHDOG
   initial last_progress = 0;
 
@@ -423,14 +544,21 @@ module tb_lll;
     int cap_seen[4];
     int overflow_seen;
     int degenerate_seen;
+    int first_swaps_seen;
+    int later_swaps_seen;
+    int waits_seen;
+    int saturated_seen;
+    int skipped_seen;
+    int held_seen;
 
-    // latency at the 336-cycle cadence, cap 16
+    // latency at the 336-cycle cadence, cap 16, of contexts not held behind a slower one
     latency_worst = 0;
     first = phase_first[PHASE_INTERVAL];
     for (int c = first; c < first + phase_count[PHASE_INTERVAL]; c++) begin
       mat_hdr_t hdr;
       hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
-      if (hdr.swap_cap == DEFAULT_SWAP_CAP && out_last_cycle[c] - in_last_cycle[c] > latency_worst)
+      if (hdr.swap_cap == DEFAULT_SWAP_CAP && !held[c] &&
+          out_last_cycle[c] - in_last_cycle[c] > latency_worst)
         latency_worst = out_last_cycle[c] - in_last_cycle[c];
     end
 
@@ -471,6 +599,76 @@ module tb_lll;
              monitor_failed);
     $display("FIGURE lll_latency_worst %0d cycles", latency_worst);
     $display("FIGURE lll_interval %0d cycles", interval);
+    $display("FIGURE lll_latency_bound %0d cycles", worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP));
+
+    // latency against the events, and the bound over the cap
+    first_swaps_seen = 0;
+    later_swaps_seen = 0;
+    waits_seen = 0;
+    saturated_seen = 0;
+    skipped_seen = 0;
+    held_seen = 0;
+    for (int c = 0; c < contexts; c++) begin
+      events_t  events;
+      mat_hdr_t hdr;
+      events = events_of(c);
+      hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+      if (hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && latency_without_slot(
+              events
+          ) + 3 > worst_latency(
+              int'(events.levels), int'(hdr.swap_cap)
+          ))
+        fail($sformatf(
+             "context %0d: events of %0d cycles above the bound %0d of its cap %0d",
+             c,
+             latency_without_slot(
+                 events
+             ) + 3,
+             worst_latency(
+                 int'(events.levels), int'(hdr.swap_cap)
+             ),
+             hdr.swap_cap
+             ));
+      if (!paced(c) || out_last_cycle[c] == 0) continue;
+      first_swaps_seen += int'(events.first_swaps != 0);
+      later_swaps_seen += int'(events.later_swaps != 0);
+      waits_seen += int'(events.waits != 0);
+      saturated_seen += int'(events.saturated != 0);
+      skipped_seen += int'(events.skipped != 0);
+      held_seen += int'(held[c]);
+    end
+    $display(
+        "tb_lll: %0d paced contexts timed, %0d off their events; with swaps at k = 1 %0d, above %0d, waits %0d, saturated %0d, overflowing groups %0d; slot waits 0 to 3 %0d %0d %0d %0d, held behind the context ahead %0d",
+        timed, timed_mismatches, first_swaps_seen, later_swaps_seen, waits_seen, saturated_seen,
+        skipped_seen, slot_waits_seen[0], slot_waits_seen[1], slot_waits_seen[2],
+        slot_waits_seen[3], held_seen);
+    $display("tb_lll: latency bound %0d at the default cap, budget %0d", worst_latency(
+             MAX_LEVELS, DEFAULT_SWAP_CAP), LLL_BUDGET);
+    if (worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP) > LLL_BUDGET)
+      fail($sformatf(
+           "latency bound %0d at the default cap above the budget of %0d",
+           worst_latency(
+               MAX_LEVELS, DEFAULT_SWAP_CAP
+           ),
+           LLL_BUDGET
+           ));
+    if (latency_worst > worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP))
+      fail($sformatf(
+           "latency %0d above the bound %0d",
+           latency_worst,
+           worst_latency(
+               MAX_LEVELS, DEFAULT_SWAP_CAP
+           )
+           ));
+    if (timed != phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK])
+      fail($sformatf(
+           "%0d of %0d paced contexts timed",
+           timed,
+           phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK]
+           ));
+    if (first_swaps_seen == 0 || later_swaps_seen == 0 || waits_seen == 0 || saturated_seen == 0 ||
+        skipped_seen == 0 || slot_waits_seen[3] == 0)
+      fail("a latency event was never timed");
 
     if (latency_worst > LLL_LAT_MAX)
       fail($sformatf("latency %0d above %0d", latency_worst, LLL_LAT_MAX));
