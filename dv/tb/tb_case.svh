@@ -77,12 +77,13 @@ class tb_case;
       case (op)
         "W": count = $sscanf(line, "%s %h %h", op, command.arg0, command.arg1) - 1;
         "R": count = $sscanf(line, "%s %h %h %h", op, command.arg0, command.arg1, command.arg2) - 1;
-        "PHASE", "WAIT_BEATS", "HARD_RESET": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
-        "WAIT_DONE", "SOFT_RESET": count = 0;
+        "PHASE", "WAIT_BEATS", "HARD_RESET", "STALL": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
+        "WAIT_BUSY": count = $sscanf(line, "%s %d %d %d", op, command.arg0, command.arg1, command.arg2) - 1;
+        "WAIT_DONE", "SOFT_RESET", "EARLY": count = 0;
         default: count = -1;
       endcase
-      if (count < 0 || (op == "W" && count != 2) || (op == "R" && count != 3)
-          || ((op == "PHASE" || op == "WAIT_BEATS" || op == "HARD_RESET") && count != 1)) begin
+      if (count < 0 || (op == "W" && count != 2) || (op == "R" && count != 3) || (op == "WAIT_BUSY" && count != 3)
+          || ((op == "PHASE" || op == "WAIT_BEATS" || op == "HARD_RESET" || op == "STALL") && count != 1)) begin
         fail($sformatf("host.txt: bad line '%s'", line));
         continue;
       end

@@ -25,6 +25,20 @@ class tb_env;
   int ch_matrix_period;  // release one matrix per this many cycles, 0 for no pacing
   longint done_timeout = 400000;
 
+  // RESET CHECKS
+  bit early_next;  // the next phase presents its first beats in the first cycle after the coming reset
+  int early_phase = -1;
+  int stall_mask;  // inputs stalled with a beat presented before the coming soft reset, s_apr s_re s_ch
+  int held_mask;  // inputs that held a beat when the soft reset was answered
+  longint soft_guard_from = -1;  // no input beat may be taken after this cycle until flushing
+  longint flush_first_cycle = -1;
+  bit phase_order_failed;
+  int flush_taken_mask;
+  int drained_mask;  // inputs that took a beat between the SOFT_RESET response and flushing
+  int ready_low_cycles;
+  int reset_edges;
+  int soft_reset_hold = 16;  // cycles of the soft reset phase
+
   function new(virtual tb_sys_if sys, virtual tb_axil_if axil, virtual tb_axis_if ch_vif, virtual tb_axis_if re_vif,
                virtual tb_axis_if apr_vif, virtual tb_axis_if llr_vif);
     this.sys = sys;
@@ -46,7 +60,48 @@ class tb_env;
       re.run();
       sink.run();
       ldpc.run();
+      reset_monitor();
     join_none
+  endtask
+
+  // NO TRANSFER IN RESET
+  // rst_n is checked from its second low edge, as the port checker does, because the first edge is where the
+  // block samples it. After the SOFT_RESET write is answered, no input beat may be taken before flushing, which
+  // begins in the first cycle with every input ready and follows at least 16 cycles with every input ready low.
+  task automatic reset_monitor();
+    forever begin
+      int taken;
+      bit register_taken;
+      @(posedge sys.clk);
+      taken = int'({apr_vif.tvalid && apr_vif.tready, re.vif.tvalid && re.vif.tready, ch.vif.tvalid && ch.vif.tready});
+      register_taken = (host.vif.awvalid && host.vif.awready) || (host.vif.wvalid && host.vif.wready)
+          || (host.vif.arvalid && host.vif.arready);
+      if (!sys.rst_n) begin
+        reset_edges++;
+        if (reset_edges >= 2 && (taken != 0 || register_taken))
+          fail($sformatf("a transfer was taken at cycle %0d with rst_n low (s_apr s_re s_ch %03b, register %0b)",
+                         sys.cycle, taken[2:0], register_taken));
+      end else begin
+        reset_edges = 0;
+        if (soft_guard_from >= 0 && sys.cycle > soft_guard_from) begin
+          if (ch.vif.tready && re.vif.tready && (apr_vif.tready || !iter_en)) begin
+            soft_guard_from = -1;
+            flush_first_cycle = sys.cycle;
+            flush_taken_mask = taken;
+            note($sformatf("flushing from cycle %0d, after %0d cycles with every input ready low", sys.cycle,
+                           ready_low_cycles));
+            if (ready_low_cycles < soft_reset_hold)
+              fail($sformatf("flushing began at cycle %0d, %0d cycles after the last input ready, expected %0d or more",
+                             sys.cycle, ready_low_cycles, soft_reset_hold));
+          end else if (taken != 0) begin
+            drained_mask |= taken;
+            fail($sformatf({"inputs s_apr s_re s_ch %03b took a beat at cycle %0d, after the SOFT_RESET response ",
+                            "at cycle %0d and before flushing"}, taken[2:0], sys.cycle, soft_guard_from));
+          end
+        end
+      end
+      ready_low_cycles = (ch.vif.tready || re.vif.tready || apr_vif.tready) ? 0 : ready_low_cycles + 1;
+    end
   endtask
 
   function automatic bit load_case(string name);
@@ -77,11 +132,113 @@ class tb_env;
     sys.rst_n <= 1;
   endtask
 
+  // The next phase presents its first beats, a register write and a read from the second cycle of the reset
+  // on. None may be taken while rst_n is low, and each is taken and processed once it is high again.
+  task automatic hard_reset_early(int cycles);
+    logic [31:0] id;
+    logic [1:0] read_response;
+    logic [1:0] write_response;
+    longint release_cycle;
+    @(posedge sys.clk);
+    sys.rst_n <= 0;
+    ch.abort();
+    re.abort();
+    ldpc.abort();
+    host.abort();
+    @(posedge sys.clk);
+    scoreboard.flush("hard reset");
+    start_early(1);
+    fork
+      begin
+        repeat (cycles - 1) @(posedge sys.clk);
+        sys.rst_n <= 1;
+        release_cycle = sys.cycle;
+      end
+      host.write(REG_JOB_TAG, 32'h0000_00A5, 4'hF, write_response, 0, 0);
+      host.read(REG_ID, id, read_response, 0);
+    join
+    note($sformatf("rst_n high from cycle %0d, register write taken at cycle %0d, read at cycle %0d", release_cycle,
+                   host.last_write_accept_cycle, host.last_ar_cycle));
+    if (host.last_write_accept_cycle != release_cycle + 1 || host.last_ar_cycle != release_cycle + 1)
+      fail("a register access presented through the reset was not taken in the first cycle after it");
+    if (write_response !== RESP_OKAY) fail($sformatf("write presented through the reset answered %b", write_response));
+    if (read_response !== RESP_OKAY || id !== ID_VALUE)
+      fail($sformatf("read of ID presented through the reset gave 0x%08h, response %b", id, read_response));
+    host.read_check(REG_JOB_TAG, 32'h0000_00A5, '1, RESP_OKAY, "JOB_TAG written across the reset");
+  endtask
+
+  // Starts the next phase at once, so that its first beats are presented in the first cycle after the reset, or
+  // during it. Every stream with beats in the phase must present one.
+  task automatic start_early(bit in_reset);
+    int presented;
+    int wanted;
+    early_next = 0;
+    early_phase = phase + 1;
+    start_phase(early_phase, in_reset);
+
+    // The decoder model queues a released job at its next wake-up, so its first beat is presented here.
+    @(negedge sys.clk);
+    if (!ldpc.holding && ldpc.queue.size() > 0) ldpc.present();
+    presented = int'({ldpc.holding, re.holding, ch.holding});
+    wanted = int'({ldpc.holding || ldpc.pending > 0, !re.idle(), !ch.idle()});
+    note($sformatf("phase %0d presents s_apr s_re s_ch %03b from cycle %0d", early_phase, presented[2:0], sys.cycle));
+    if (presented != wanted)
+      fail($sformatf("phase %0d has beats on s_apr s_re s_ch %03b but presented %03b in the first cycle", early_phase,
+                     wanted[2:0], presented[2:0]));
+  endtask
+
+  // INPUTS STALLED BEFORE A SOFT RESET
+  // The sink holds m_llr until every input of the mask presents a beat that is not taken.
+  task automatic stall_inputs(int mask);
+    longint cycles_start = sys.cycle;
+    int stalled;
+    stall_mask = mask;
+    sink.hold_forced = 1;
+    forever begin
+      @(posedge sys.clk);
+      stalled = int'({ldpc.holding && !apr_vif.tready, re.holding && !re.vif.tready, ch.holding && !ch.vif.tready});
+      if ((stalled & mask) == mask) break;
+      if (sys.cycle - cycles_start > 20000) begin
+        fail($sformatf("inputs s_apr s_re s_ch %03b never stalled together, only %03b", mask[2:0], stalled[2:0]));
+        return;
+      end
+    end
+    repeat (10) @(posedge sys.clk);
+  endtask
+
+  // CONTEXT IN PREPARATION
+  // Polls the contexts of a job until one of them is BUSY, so that the reset that follows meets a preparation.
+  task automatic wait_busy(int bank, int first, int count, int timeout = 20000);
+    logic [31:0] value;
+    longint cycles_start = sys.cycle;
+    forever begin
+      for (int prb = first; prb < first + count; prb++) begin
+        host.write_check(REG_CTX_ADDR, (32'(bank) << 9) | 32'(prb));
+        host.read_value(REG_CTX_STATE, value);
+        if (int'(value[1:0]) == CTX_BUSY) begin
+          note($sformatf("context bank %0d PRB %0d BUSY at cycle %0d", bank, prb, host.last_r_cycle));
+          return;
+        end
+      end
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("no context of bank %0d PRBs %0d to %0d was BUSY within %0d cycles", bank, first,
+                       first + count - 1, timeout));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_phase(int value, int timeout = 5000);
     logic [31:0] status;
     longint cycles_start = sys.cycle;
     forever begin
       host.status(status);
+      if (flush_first_cycle >= 0 && host.last_ar_cycle > flush_first_cycle && !phase_order_failed
+          && (int'(status[1:0]) == PHASE_DRAINING || int'(status[1:0]) == PHASE_SOFT_RESET)) begin
+        phase_order_failed = 1;
+        fail($sformatf("STATUS phase %0d at cycle %0d, after an input beat was taken at cycle %0d", status[1:0],
+                       host.last_ar_cycle, flush_first_cycle));
+      end
       if (int'(status[1:0]) == value) return;
       if (sys.cycle - cycles_start > timeout) begin
         fail($sformatf("STATUS phase is %0d after %0d cycles, expected %0d", status[1:0], timeout, value));
@@ -96,7 +253,11 @@ class tb_env;
     longint cycles_start;
     logic [31:0] status;
     scoreboard.soft_reset_armed();
+    flush_first_cycle = -1;
+    drained_mask = 0;
+    phase_order_failed = 0;
     host.write_check(REG_CTRL, CTRL_SOFT_RESET);
+    soft_guard_from = host.last_b_cycle;
     held = llr_vif.tvalid && !llr_vif.tready;
     scoreboard.soft_reset_answered(host.last_b_cycle, held);
     note($sformatf("soft reset answered at cycle %0d, m_llr beat held %0b, s_ch holding %0b, s_re holding %0b",
@@ -104,6 +265,8 @@ class tb_env;
     ch.stop();
     re.stop();
     ldpc.stop();
+    @(negedge sys.clk);
+    held_mask = int'({ldpc.holding, re.holding, ch.holding});
     wait_phase(PHASE_FLUSHING, timeout);
 
     // SOURCES DRAIN
@@ -118,6 +281,17 @@ class tb_env;
     host.status(status);
     if (status[1:0] != PHASE_FLUSHING) fail($sformatf("STATUS phase %0d while flushing", status[1:0]));
     scoreboard.soft_reset_done();
+
+    // FIRST FLUSHING CYCLE
+    // Every input that held a beat through draining and the soft reset takes it in the first flushing cycle.
+    if (held_mask != 0) begin
+      note($sformatf("inputs s_apr s_re s_ch %03b held a beat through the soft reset", held_mask[2:0]));
+      if (flush_first_cycle < 0) fail("no held input beat was taken after the soft reset");
+      else if ((held_mask & ~flush_taken_mask & ~drained_mask) != 0)
+        fail($sformatf("inputs s_apr s_re s_ch %03b held a beat, and only %03b took it in the first flushing cycle %0d",
+                       held_mask[2:0], flush_taken_mask[2:0], flush_first_cycle));
+    end
+    soft_guard_from = -1;
 
     // SECOND WRITE HAS NO EFFECT
     host.write_check(REG_CTRL, CTRL_SOFT_RESET);
@@ -170,14 +344,23 @@ class tb_env;
     if (stale_before_soft_reset) stall_sources();
     fork
       soft_reset_to_flush();
-      if (hold_before_soft_reset || stale_before_soft_reset) begin
+      if (hold_before_soft_reset || stale_before_soft_reset || stall_mask != 0) begin
         repeat (200) @(posedge sys.clk);
         host.status(status);
-        if (hold_before_soft_reset && status[1:0] != PHASE_DRAINING)
+        if ((hold_before_soft_reset || stall_mask != 0) && status[1:0] != PHASE_DRAINING)
           fail($sformatf("STATUS phase %0d while a beat is held, expected draining", status[1:0]));
+
+        // PUSH WHILE DRAINING
+        if (stall_mask != 0) begin
+          host.write_check(REG_JOB_PUSH, 32'h1);
+          host.read_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED), 32'(1 << ERR_PUSH_BLOCKED), RESP_OKAY,
+                          "after a push while draining");
+          host.write_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED));
+        end
         sink.hold_forced = 0;
       end
     join
+    stall_mask = 0;
     host.write_check(REG_CTRL, CTRL_RESTART);
     first_cycle = 1;
   endtask
@@ -223,7 +406,7 @@ class tb_env;
       fail($sformatf("read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", address, data, expected, mask));
   endtask
 
-  task automatic start_phase(int number);
+  task automatic start_phase(int number, bit in_reset = 0);
     stream_beat_t beats[$];
     bit measure_latency = (tcase.measure == "latency");
     phase = number;
@@ -245,8 +428,8 @@ class tb_env;
       fork
         pace_matrices();
       join_none
-    ch.present_now();
-    re.present_now();
+    ch.present_now(in_reset);
+    re.present_now(in_reset);
     ldpc.start_phase(phase, tcase.measure == "none");
     if (measure_latency) resident_contexts();
   endtask
@@ -381,14 +564,23 @@ class tb_env;
       case (command.op)
         "W": command_write(command.arg0[11:0], command.arg1);
         "R": command_read(command.arg0[11:0], command.arg1, command.arg2);
-        "PHASE": start_phase(int'(command.arg0));
+        "PHASE": if (int'(command.arg0) != early_phase) start_phase(int'(command.arg0));
         "WAIT_DONE": wait_done(done_timeout);
         "WAIT_BEATS": wait_phase_beats(longint'(command.arg0));
-        "SOFT_RESET": soft_reset();
-        "HARD_RESET": begin
-          hard_reset(int'(command.arg0));
-          first_cycle = 1;
+        "SOFT_RESET": begin
+          soft_reset();
+          if (early_next) start_early(0);
         end
+        "HARD_RESET": begin
+          if (early_next) hard_reset_early(int'(command.arg0));
+          else begin
+            hard_reset(int'(command.arg0));
+            first_cycle = 1;
+          end
+        end
+        "EARLY": early_next = 1;
+        "STALL": stall_inputs(int'(command.arg0));
+        "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
         default: fail($sformatf("host command %s not known", command.op));
       endcase
     end

@@ -78,9 +78,10 @@ class tb_source;
     vif.tlast <= current.last;
   endtask
 
-  // Presents the next beat in this cycle, without its gap.
-  task automatic present_now();
-    if (holding || queue.size() == 0 || !sys.rst_n || stalled) return;
+  // Presents the next beat in this cycle, without its gap. A beat presented during a reset is held
+  // through it, as by a source that the block's reset does not reach.
+  task automatic present_now(bit in_reset = 0);
+    if (holding || queue.size() == 0 || (!sys.rst_n && !in_reset) || stalled) return;
     present();
   endtask
 

@@ -451,3 +451,34 @@ def test_apr_framing_in_the_model(tmp_path):
     assert [line[5] for line in late_beats] == ["003"] * 47 + ["103"]
     host = open(tmp_path / "host.txt").read()
     assert "R 010 00000180 ffffffff" in host
+
+
+# PENALTY RANGE
+
+def test_wide_penalty_reach(tmp_path):
+    """Every modulation reaches D of 1,024 and more below the cut, and one job straddles the cut."""
+    with open(os.path.join(CASE_DIR, "iter_wide_penalty.json")) as handle:
+        case = json.load(handle)
+    summary = run_case(case, tmp_path)
+    modulation = {job["tag"]: parse_modulation(job["modulation"]) for job in case["jobs"]}
+    rescores = [job for job in summary["jobs"] if job.get("rescore")]
+    widest = {}
+    for job in rescores:
+        key = modulation[job["tag"]]
+        widest[key] = max(widest.get(key, 0), job["delta_max_uncut"])
+        assert job["product_max_uncut"] < iter_pass.PENALTY_CUT
+    assert widest[QPSK] >= 1 << 13
+    assert all(widest[key] >= 1 << 15 for key in widest if key != QPSK)
+    assert len(widest) == 4
+    assert max(job["product_max_uncut"] for job in rescores) >= 1 << 39
+    assert any(job["cut"] > 0 and job["delta_max_uncut"] >= 1 << 18 for job in rescores)
+    assert summary["reach"]["delta_max_uncut"] >= 1 << 19
+
+
+def test_reach_fails_below_its_range(tmp_path):
+    with open(os.path.join(CASE_DIR, "iter_wide_penalty.json")) as handle:
+        case = json.load(handle)
+    case["reach"]["lr"]["delta_max_uncut"] = 1 << 24
+    case["jobs"] = case["jobs"][:2]
+    with pytest.raises(ValueError, match="delta_max_uncut"):
+        run_case(case, tmp_path)

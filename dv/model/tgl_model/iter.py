@@ -228,6 +228,34 @@ def rescore(entries, apriori, layers, modulation):
     return out, erased, marked
 
 
+def penalty_reach(entries, rescored):
+    """How far the rescored candidates drive the penalty D * SC of rescoring step 1.
+
+    delta_max and product_max are the largest D and uncut product. delta_max_uncut and product_max_uncut are
+    the largest D and product below the cut. wide_uncut counts candidates with D of 1,024 or more whose product
+    stays below the cut, and cut counts the products at or above it.
+    """
+    out = {"delta_max": 0, "product_max": 0, "delta_max_uncut": 0, "product_max_uncut": 0, "wide_uncut": 0,
+           "cut": 0}
+    for entry, used in zip(entries, rescored):
+        if not used:
+            continue
+        for valid, delta in zip(entry["valid"], entry["delta"]):
+            if not valid:
+                continue
+            delta = int(delta)
+            product = delta * entry["scale"]
+            out["delta_max"] = max(out["delta_max"], delta)
+            out["product_max"] = max(out["product_max"], product)
+            if product < PENALTY_CUT:
+                out["delta_max_uncut"] = max(out["delta_max_uncut"], delta)
+                out["product_max_uncut"] = max(out["product_max_uncut"], product)
+                out["wide_uncut"] += int(delta >= 1 << 10)
+            else:
+                out["cut"] += 1
+    return out
+
+
 # A PRIORI LLRS OF THE DECODER
 
 def apriori_values(rng, sent_bits, spec):
@@ -378,12 +406,13 @@ def rescore_job(rng, job, phase, window, plan):
     errors = set()
     if kind:
         errors.add("APR_EARLY_LAST" if kind == "early" else "APR_LATE_LAST")
+    reach = penalty_reach(entries, [ok and values is not None for ok, values in zip(rescored, received)])
     hard = np.concatenate([values_re < 0 for values_re in soft]).astype(np.int64)
     checked = np.repeat(np.array(rescored), width)
     stats = {"rescore": True, "res": res, "erased": int(erased.sum()), "marked": int(marked.sum()),
              "not_rescored": int(res - sum(rescored)),
              "permuted_res": sum(1 for entry, ok in zip(entries, rescored)
                                  if ok and list(entry["perm"]) != list(range(MAX_LAYERS))),
-             "bit_errors": int((hard != sent)[checked].sum()), "apriori_kind": spec["kind"]}
+             "bit_errors": int((hard != sent)[checked].sum()), "apriori_kind": spec["kind"], **reach}
     return {"llr": np.array(soft), "flags": erased | marked, "job_error": bool(kind), "errors": errors,
             "matrices": 0, "res": res, "stats": stats}

@@ -32,9 +32,13 @@ BEAT_BYTES = 32
 
 JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
-            "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing"}
+            "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing", "matrix"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
-             "decoder"}
+             "decoder", "reach"}
+PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
+              "early_streams"}
+STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
+SHADOW_RESET = {"JOB_PRB": 0, "JOB_CFG": 0, "JOB_LLL": 16, "JOB_WIN": 0, "JOB_TAG": 0}
 
 
 def job_defaults(job):
@@ -85,6 +89,13 @@ def draw_channels(rng, job):
         h[:] = 0
         for j in range(layers):
             h[:, j, j] = job["gain"]
+    elif kind == "given":
+        # The same matrix for every PRB, one [I, Q] pair per port and layer.
+        given = np.array([[complex(*entry) for entry in row] for row in job["matrix"]])
+        if given.shape != (ports, layers):
+            raise ValueError("matrix is {} by {}, the job has {} ports and {} layers".format(
+                *given.shape, ports, layers))
+        h[:] = given
     if "sigma2" in job:
         sigma2 = float(job["sigma2"])
     else:
@@ -315,15 +326,20 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     host_read(host, "BUILD", int(lr) | (int(iter_en) << 1), 0x3)
 
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
+    check_phases(phases)
     totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0}
     counters_known = True
+    shadows = dict(SHADOW_RESET)
     for phase_index, phase in enumerate(phases):
         start = phase.get("start")
+        if phase.get("early_streams"):
+            host.append("EARLY")
         if start == "hard_reset":
             host.append("HARD_RESET {}".format(phase.get("reset_cycles", 8)))
             host_read(host, "ID", ID_VALUE)
             totals = {key: 0 for key in totals}
             counters_known = True
+            shadows = dict(SHADOW_RESET)
             window.clear()
         elif start == "soft_reset":
             host.append("SOFT_RESET")
@@ -331,10 +347,19 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         cut = phase.get("end") in ("soft_reset", "hard_reset")
         mode = "C" if cut else "E"
 
+        prepared = None
+        # The job registers survive a soft reset, so the first job after one writes only those that differ and
+        # its push can go out in the first cycle after the restart.
+        only_changes = start == "soft_reset" and phase.get("early_streams")
         for raw in phase["jobs"]:
             job = job_defaults(raw)
             for name, value in descriptor_writes(job):
+                if only_changes and name in SHADOW_RESET and shadows[name] == value:
+                    continue
                 host_write(host, name, value)
+                if name in SHADOW_RESET:
+                    shadows[name] = value
+            only_changes = False
             if not descriptor_valid(job, iter_en):
                 totals["error"] |= 1 << ERROR_BITS["DESC_INVALID"]
                 summary["jobs"].append({"tag": job["tag"], "rejected": "DESC_INVALID"})
@@ -346,6 +371,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                 result = iter_pass.rescore_job(rng, job, phase_index, window, decoder)
             else:
                 result = run_job(rng, job, phase_index, s_ch, s_re, lr)
+                prepared = job
             if job["pass"] == 1:
                 iter_pass.store_job(window, job, result, phase_index, totals["accepted"])
             for line in output_beats(result, job["tag"]):
@@ -378,6 +404,11 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             # Entries written before the cut are not known until a reset clears them.
             window.forget()
             host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
+            if phase.get("cut_in_prep"):
+                host.append("WAIT_BUSY {} {} {}".format(prepared["bank"], prepared["first_prb"],
+                                                        prepared["prb_count"]))
+            if phase.get("stall_inputs"):
+                host.append("STALL {}".format(sum(STREAM_BITS[name] for name in phase["stall_inputs"])))
             continue
         host.append("WAIT_DONE")
         host_read(host, "ERROR", totals["error"], 0xFFFFFFFF & ~totals["unknown"])
@@ -394,6 +425,9 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         if totals["accepted"]:
             host_read(host, "EVENT", 1, 1)
 
+    if case.get("reach"):
+        summary["reach"] = check_reach(case["reach"], summary["jobs"], lr)
+
     sink = case.get("sink", {})
     files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
              "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(),
@@ -406,6 +440,38 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     with open(os.path.join(out_dir, "summary.json"), "w") as handle:
         json.dump(summary, handle, indent=1)
     return summary
+
+
+def check_phases(phases):
+    """Reset options of the phases: the phase that a reset cuts names what it waits for, and the next one how
+    it starts."""
+    for index, phase in enumerate(phases):
+        unknown = set(phase) - PHASE_KEYS
+        if unknown:
+            raise ValueError("unknown phase keys: {}".format(", ".join(sorted(unknown))))
+        following = phases[index + 1].get("start") if index + 1 < len(phases) else None
+        if phase.get("end") and phase.get("end") != following:
+            raise ValueError("phase {} ends with {} and the next starts with {}".format(index, phase.get("end"),
+                                                                                      following))
+        if phase.get("early_streams") and phase.get("start") not in ("hard_reset", "soft_reset"):
+            raise ValueError("phase {} presents its beats early but follows no reset".format(index))
+        if phase.get("stall_inputs") and following != "soft_reset":
+            raise ValueError("phase {} stalls its inputs but no soft reset follows".format(index))
+        if phase.get("cut_in_prep") and not any(job.get("pass", 0) != 2 for job in phase["jobs"]):
+            raise ValueError("phase {} waits for a preparation but has no job with matrices".format(index))
+        for name in phase.get("stall_inputs", []):
+            if name not in STREAM_BITS:
+                raise ValueError("unknown input {}".format(name))
+
+
+def check_reach(reach, jobs, lr):
+    """The rescoring range that a case must reach in the build, against the figures of its rescore jobs."""
+    wanted = reach["lr" if lr else "no_lr"]
+    reached = {key: max((job.get(key, 0) for job in jobs if job.get("rescore")), default=0) for key in wanted}
+    for key, least in wanted.items():
+        if reached[key] < least:
+            raise ValueError("rescoring reaches {} = {}, the case asks for {} or more".format(key, reached[key], least))
+    return reached
 
 
 def main(argv=None):
