@@ -17,6 +17,6 @@ read_slang tgl_pkg.sv tgl_ctx_state.sv tgl_ctx_state_formal.sv --top tgl_ctx_sta
 prep -top tgl_ctx_state_formal
 
 [files]
-pkg/tgl_pkg.sv
+rtl/tgl_pkg.sv
 rtl/tgl_ctx_state.sv
 formal/tgl_ctx_state_formal.sv

@@ -1,15 +1,16 @@
-# proof: unbounded, abc pdr
+# proof: unbounded, smtbmc bitwuzla k-induction, depth 12
 [tasks]
 prove
 cover
 
 [options]
 prove: mode prove
+prove: depth 12
 cover: mode cover
-cover: depth 40
+cover: depth 30
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -28,7 +29,7 @@ delete @coi %n
 opt_clean
 
 [files]
-pkg/tgl_pkg.sv
+rtl/tgl_pkg.sv
 rtl/tgl_ctl_if.sv
 rtl/tgl_res_if.sv
 rtl/tgl_credit_if.sv

@@ -2,6 +2,8 @@
 module tgl_egress_formal
   import tgl_pkg::*;
 #(
+    parameter int RE_CREDITS_P = 4,
+    parameter int JOB_DEPTH_P = 4,
     parameter int PROGRESS_BOUND = 8,
     parameter int DRAIN_BOUND = 8,
     parameter int RESET_CYCLES = 2
@@ -20,7 +22,7 @@ module tgl_egress_formal
     input logic                 m_llr_tready
 );
 
-  localparam int DEPTH = RE_CREDITS;
+  localparam int DEPTH = RE_CREDITS_P;
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int ID_W = PTR_W + 2;
   localparam int BYTES_W = $clog2(MAX_LAYERS * 8 + 1);
@@ -116,7 +118,10 @@ module tgl_egress_formal
   assign rescored.llr = '0;
   assign rescored.job_error = 1'b0;
 
-  tgl_egress u_dut (
+  tgl_egress #(
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .JOB_DEPTH_P (JOB_DEPTH_P)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctl         (ctl),
@@ -331,6 +336,138 @@ module tgl_egress_formal
       assert (wait_count < STALL_W'(PROGRESS_BOUND));
       assert (drain_count < STALL_W'(DRAIN_BOUND));
       if (ctl.drain_done) assert (!m_llr_tvalid);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // An RE held in egress sits in one place: the input register, the result buffer, the read in
+  // flight, the hold register or, as its last beat, the output register. The checks below tie each
+  // place to the reference entry of its RE, which makes the properties above k-inductive.
+  localparam logic [1:0] DRAIN_IDLE = 2'd0;  // codes of the drain states of egress
+  localparam logic [1:0] DRAIN_CLOSE = 2'd2;
+  localparam logic [1:0] DRAIN_DONE = 2'd3;
+
+  logic [PTR_W:0] buffered;
+  logic [PTR_W:0] staged;  // REs past the buffer and not yet out
+  logic           out_last;  // the output register holds the last beat of the head RE
+  logic [PTR_W-1:0] hold_slot;
+  logic [PTR_W-1:0] fetched_slot;
+  logic [PTR_W-1:0] packed_slot;
+
+  assign buffered = u_dut.write_ptr - u_dut.fetch_ptr;
+  assign out_last = u_dut.m_llr_tvalid_q && !u_dut.beat_closing && u_dut.beat_re_end;
+  assign staged = (PTR_W + 1)'(u_dut.fetch_return) + (PTR_W + 1)'(u_dut.hold_valid) + (PTR_W + 1)'(out_last);
+  assign hold_slot = rd_ptr[PTR_W-1:0] + PTR_W'(out_last);
+  assign fetched_slot = u_dut.fetch_ptr[PTR_W-1:0] - 1'b1;
+  assign packed_slot = wr_ptr[PTR_W-1:0] - 1'b1;
+
+  // Distance of a buffer slot past a base slot, modulo DEPTH
+  function automatic logic [PTR_W-1:0] slot_distance(input logic [PTR_W-1:0] slot,
+                                                     input logic [PTR_W-1:0] base);
+    return slot - base;
+  endfunction
+
+  function automatic logic [ID_W-1:0] slot_id(input logic [PTR_W-1:0] slot);
+    return out_id + ID_W'(slot_distance(slot, rd_ptr[PTR_W-1:0]));
+  endfunction
+
+  function automatic logic [ID_W-1:0] low_byte(input logic [PTR_W-1:0] slot);
+    return exp_erasure[slot] ? '0 : slot_id(slot);
+  endfunction
+
+  function automatic logic [ID_W-1:0] high_byte(input logic [PTR_W-1:0] slot);
+    return (exp_erasure[slot] || exp_bytes[slot] <= BYTES_W'(AXIS_KEEP_W)) ? '0 : slot_id(slot);
+  endfunction
+
+  function automatic logic meta_matches(input logic [TAG_W-1:0] tag, input logic flag, input logic end_flag,
+                                        input logic last, input logic [BYTES_W-1:0] bytes,
+                                        input logic rescore, input logic [PTR_W-1:0] slot);
+    return tag == exp_tag[slot] && flag == exp_flag[slot] && !end_flag && last == exp_last[slot]
+        && bytes == exp_bytes[slot] && !rescore;
+  endfunction
+
+  always_comb begin
+    if (checking) begin
+      assert (held <= (PTR_W + 1)'(DEPTH));
+      assert (wr_ptr == in_id[PTR_W:0] && rd_ptr == out_id[PTR_W:0] && in_id - out_id == ID_W'(held));
+      assert (wr_ptr == u_dut.write_ptr + (PTR_W + 1)'(u_dut.pack_valid));
+      assert (u_dut.fetch_ptr - rd_ptr == staged);
+      assert (!(u_dut.fetch_return && u_dut.hold_valid));
+      assert (buffered <= (PTR_W + 1)'(DEPTH));
+
+      // Input register and buffer
+      if (u_dut.pack_valid) begin
+        assert (meta_matches(u_dut.pack_meta.tag, u_dut.pack_meta.flag, u_dut.pack_meta.end_flag,
+                             u_dut.pack_meta.last_of_job, u_dut.pack_meta.bytes, u_dut.pack_meta.rescore,
+                             packed_slot));
+        assert (u_dut.pack_data[ID_W-1:0] == low_byte(packed_slot));
+        assert (u_dut.pack_data[AXIS_W+:ID_W] == high_byte(packed_slot));
+      end
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if ((PTR_W + 1)'(slot_distance(PTR_W'(slot), rd_ptr[PTR_W-1:0])) < held) begin
+          assert (exp_bytes[slot] != '0 && exp_bytes[slot] <= BYTES_W'(2 * AXIS_KEEP_W));
+        end
+        if ((PTR_W + 1)'(slot_distance(PTR_W'(slot), u_dut.fetch_ptr[PTR_W-1:0])) < buffered) begin
+          assert (meta_matches(u_dut.meta_q[slot].tag, u_dut.meta_q[slot].flag, u_dut.meta_q[slot].end_flag,
+                               u_dut.meta_q[slot].last_of_job, u_dut.meta_q[slot].bytes,
+                               u_dut.meta_q[slot].rescore, PTR_W'(slot)));
+          assert (u_dut.u_buffer.g_flops.mem[slot][ID_W-1:0] == low_byte(PTR_W'(slot)));
+          assert (u_dut.u_buffer.g_flops.mem[slot][AXIS_W+:ID_W] == high_byte(PTR_W'(slot)));
+        end
+      end
+
+      // Read in flight and hold register
+      if (u_dut.fetch_return) begin
+        assert (meta_matches(u_dut.fetch_meta.tag, u_dut.fetch_meta.flag, u_dut.fetch_meta.end_flag,
+                             u_dut.fetch_meta.last_of_job, u_dut.fetch_meta.bytes, u_dut.fetch_meta.rescore,
+                             fetched_slot));
+        assert (u_dut.buffer_rdata[ID_W-1:0] == low_byte(fetched_slot));
+        assert (u_dut.buffer_rdata[AXIS_W+:ID_W] == high_byte(fetched_slot));
+      end
+      if (u_dut.hold_valid) begin
+        assert (meta_matches(u_dut.hold_meta.tag, u_dut.hold_meta.flag, u_dut.hold_meta.end_flag,
+                             u_dut.hold_meta.last_of_job, u_dut.hold_meta.bytes, u_dut.hold_meta.rescore,
+                             hold_slot));
+        assert (u_dut.hold_data[ID_W-1:0] == low_byte(hold_slot));
+        assert (u_dut.hold_data[AXIS_W+:ID_W] == high_byte(hold_slot));
+      end
+      if (u_dut.hold_valid && u_dut.hold_second) begin
+        assert (!out_last && head_two);
+      end
+
+      // Output register
+      if (u_dut.m_llr_tvalid_q && !u_dut.beat_closing) begin
+        assert (second == (u_dut.beat_re_end && head_two));
+        assert (u_dut.beat_re_end || head_two);
+        assert (u_dut.beat_re_end || (u_dut.hold_valid && u_dut.hold_second));
+        assert (!u_dut.beat_rescore);
+        assert (!closing);
+        assert (m_llr_tuser[TAG_W-1:0] == exp_tag[rd_ptr[PTR_W-1:0]]);
+        assert (m_llr_tdata[ID_W-1:0] == exp_byte);
+        assert (m_llr_tkeep == exp_keep);
+        assert (m_llr_tlast == exp_tlast);
+        assert (m_llr_tuser[TAG_W] == exp_error);
+      end else begin
+        assert (second == (u_dut.hold_valid && u_dut.hold_second));
+      end
+      if (out_last && exp_last[rd_ptr[PTR_W-1:0]]) begin
+        assert (!u_dut.job_error);
+      end else if (out_last) begin
+        assert (u_dut.job_error == (job_flag || exp_flag[rd_ptr[PTR_W-1:0]]));
+      end else begin
+        assert (u_dut.job_error == job_flag);
+      end
+      assert (u_dut.job_open == job_open && u_dut.open_tag == open_tag);
+
+      // Drain
+      if (u_dut.drain_state != DRAIN_IDLE) assert (phase == PHASE_DRAIN);
+      if (u_dut.m_llr_tvalid_q && u_dut.beat_closing) begin
+        assert (u_dut.drain_state == DRAIN_CLOSE && job_open && closing);
+        assert (m_llr_tlast && m_llr_tuser == {1'b1, open_tag});
+      end
+      if (u_dut.drain_state == DRAIN_CLOSE) assert (u_dut.m_llr_tvalid_q && u_dut.beat_closing);
+      if (closed) assert (u_dut.drain_state == DRAIN_DONE);
+      if (u_dut.drain_state == DRAIN_DONE) assert (!u_dut.m_llr_tvalid_q);
     end
   end
 

@@ -4,6 +4,7 @@ module tgl_egress_sva
 #(
     parameter int PROGRESS_BOUND = 8,
     parameter int DRAIN_BOUND = 8,
+    parameter int RE_CREDITS_P = RE_CREDITS,
     parameter int JOB_DEPTH_P = JOB_DEPTH
 ) (
     input logic clk,
@@ -30,7 +31,7 @@ module tgl_egress_sva
     input logic [    TUSER_W-1:0] tuser
 );
 
-  localparam int DEPTH = RE_CREDITS + 1;
+  localparam int DEPTH = RE_CREDITS_P + 1;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int BYTES_W = $clog2(MAX_LAYERS * 8 + 1);
   localparam int COUNT_W = $clog2(PROGRESS_BOUND + DRAIN_BOUND + 2);
@@ -163,7 +164,7 @@ module tgl_egress_sva
   assert property (@(posedge clk) disable iff (reset) job_advance == (re_end && exp_tlast))
   else $error("job advance not on its last RE");
 
-  assert property (@(posedge clk) disable iff (reset) held[0] <= (PTR_W + 1)'(RE_CREDITS))
+  assert property (@(posedge clk) disable iff (reset) held[0] <= (PTR_W + 1)'(RE_CREDITS_P))
   else $error("more REs held than credits");
 
   // PROGRESS
@@ -206,7 +207,8 @@ module tgl_egress_sva
 endmodule
 
 bind tgl_egress tgl_egress_sva #(
-    .JOB_DEPTH_P(JOB_DEPTH_P)
+    .RE_CREDITS_P(RE_CREDITS_P),
+    .JOB_DEPTH_P (JOB_DEPTH_P)
 ) u_egress_sva (
     .clk        (clk),
     .rst_n      (rst_n),

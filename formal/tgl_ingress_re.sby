@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G ORDER_CHECKS=0
+read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=1
 prep -top tgl_ingress_re_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -28,11 +28,12 @@ delete @coi %n
 opt_clean
 
 [files]
-pkg/tgl_pkg.sv
+rtl/tgl_pkg.sv
 rtl/tgl_job_if.sv
 rtl/tgl_ctx_re_if.sv
 rtl/tgl_re_if.sv
 rtl/tgl_credit_if.sv
 rtl/tgl_rsc_if.sv
+rtl/tgl_fifo.sv
 rtl/tgl_ingress_re.sv
 formal/tgl_ingress_re_formal.sv

@@ -2,14 +2,19 @@
 module tgl_ingress_re_formal
   import tgl_pkg::*;
 #(
+    parameter int RE_CREDITS_P = 4,
+    parameter int RUN_RES_P = 4,
+    parameter int LOAD_LEAD_P = 4,
     parameter int NUM_PRB = 4,
     parameter int MAX_PRB_COUNT = 2,
     parameter int MAX_JOB_SYMBOLS = 2,
     parameter int JOBS_AHEAD = 4,  // jobs listed ahead of their REs
-    parameter int FIFO_DEPTH = (RUN_RES > 4) ? 4 : 2,  // below RUN_RES
+    parameter int FIFO_DEPTH = (RUN_RES_P > 4) ? 4 : 2,  // below RUN_RES_P
     parameter int RUN_DEPTH = 2,
     parameter int RESET_CYCLES = 2,
-    parameter bit ORDER_CHECKS = 1'b1  // job order and RE numbering, else lanes, pacing and credits
+    parameter int RSC_JOBS = 2,
+    parameter bit ITER_EN = 1'b0,
+    parameter int CHECKS = 0  // 0 job order and RE numbering, 1 lanes, pacing and credits, 2 store hold
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -21,14 +26,19 @@ module tgl_ingress_re_formal
     input job_desc_t         job_desc,
     input ctx_state_e        ctx_state,
     input logic [SLOT_W-1:0] ctx_owner,
-    input logic              credit_give
+    input logic              credit_give,
+    input logic              rsc_ready,
+    input logic              rsc_done
 );
 
-  localparam int RE_COUNT_W = $clog2(MAX_PRB_COUNT * RUN_RES * MAX_JOB_SYMBOLS + 1);
+  localparam int RE_COUNT_W = $clog2(MAX_PRB_COUNT * RUN_RES_P * MAX_JOB_SYMBOLS + 1);
   localparam int AHEAD_W = $clog2(JOBS_AHEAD);
-  localparam int CREDIT_W = $clog2(RE_CREDITS + 1);
+  localparam int CREDIT_W = $clog2(RE_CREDITS_P + 1);
   localparam int GAP_W = $clog2(RE_CYCLES + 1);
   localparam int PHASE_W = $clog2(RESET_CYCLES + 1);
+  localparam bit ORDER_CHECKS = CHECKS == 0;
+  localparam bit PACE_CHECKS = CHECKS == 1;
+  localparam bit ITER_CHECKS = ITER_EN && CHECKS == 2;
 
   logic started = 1'b0;
 
@@ -95,12 +105,17 @@ module tgl_ingress_re_formal
   assign ctx.state = ctx_state;
   assign ctx.owner = ctx_owner;
   assign credit.give = credit_give;
-  assign rsc.ready = 1'b0;
-  assign rsc.done = 1'b0;
+  assign rsc.ready = rsc_ready;
+  assign rsc.done = rsc_done;
 
   tgl_ingress_re #(
-      .FIFO_DEPTH(FIFO_DEPTH),
-      .RUN_DEPTH (RUN_DEPTH)
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .RUN_RES_P   (RUN_RES_P),
+      .LOAD_LEAD_P (LOAD_LEAD_P),
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .RUN_DEPTH   (RUN_DEPTH),
+      .ITER_EN     (ITER_EN),
+      .RSC_JOBS    (RSC_JOBS)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -167,7 +182,7 @@ module tgl_ingress_re_formal
     for (int symbol = 0; symbol < MAX_JOB_SYMBOLS; symbol++) begin
       for (int prb = 0; prb < MAX_PRB_COUNT; prb++) begin
         if (SYM_W'(symbol) < job_desc.symbols && PRB_W'(prb) < job_desc.prb_count) begin
-          job_count = job_count + RE_COUNT_W'(RUN_RES);
+          job_count = job_count + RE_COUNT_W'(RUN_RES_P);
         end
       end
     end
@@ -186,7 +201,7 @@ module tgl_ingress_re_formal
 
   // ADMITTED RES
   logic [RE_IDX_W-1:0] exp_index;
-  logic [$clog2(RUN_RES)-1:0] exp_sc;  // RE within its run
+  logic [$clog2(RUN_RES_P)-1:0] exp_sc;  // RE within its run
   logic                exp_lane;
   logic [CREDIT_W-1:0] outstanding;
   logic [   GAP_W-1:0] gap;
@@ -207,7 +222,7 @@ module tgl_ingress_re_formal
       if (job_enter) jobs_wr <= jobs_wr + 1'b1;
       if (re.valid) begin
         exp_lane <= !exp_lane;
-        exp_sc <= (exp_sc == $clog2(RUN_RES)'(RUN_RES - 1)) ? '0 : exp_sc + 1'b1;
+        exp_sc <= (exp_sc == $clog2(RUN_RES_P)'(RUN_RES_P - 1)) ? '0 : exp_sc + 1'b1;
         gap <= GAP_W'(1);
         if (re.sb.last_of_job) begin
           jobs_rd <= jobs_rd + 1'b1;
@@ -244,29 +259,146 @@ module tgl_ingress_re_formal
 
   // LANES, PACING AND CREDITS
   always_comb begin
-    if (!ORDER_CHECKS && checking) begin
-      assert (outstanding <= CREDIT_W'(RE_CREDITS));
+    if (PACE_CHECKS && checking) begin
+      assert (outstanding <= CREDIT_W'(RE_CREDITS_P));
     end
-    if (!ORDER_CHECKS && checking && re.valid) begin
+    if (PACE_CHECKS && checking && re.valid) begin
       assert (re.sb.first_of_run == (exp_sc == '0));
       assert (re.sb.lane == exp_lane);
       assert (!re.sb.first_of_run || !re.sb.lane);
       assert (gap == GAP_W'(RE_CYCLES));
-      assert (outstanding != CREDIT_W'(RE_CREDITS));
+      assert (outstanding != CREDIT_W'(RE_CREDITS_P));
       assert (!re.sb.erasure || re.sb.error);
+    end
+  end
+
+  // RESCORE HANDOVER AND STORE HOLD
+  // Held rescore ranges are kept in handover order and leave in that order on rsc_done. A store
+  // job must not be taken while its window range meets a held one, and ranges wrap at WINDOW_RES.
+  localparam int RSC_PTR_W = $clog2(RSC_JOBS);
+  localparam int MAX_RES = MAX_PRB_COUNT * RUN_RES_P * MAX_JOB_SYMBOLS;
+  localparam int STORE_COUNT_W = $clog2(JOB_DEPTH * WINDOW_RES) + 1;
+
+  logic [       WIN_W-1:0] range_first [RSC_JOBS];
+  logic [  RE_COUNT_W-1:0] range_count [RSC_JOBS];
+  logic [     RSC_PTR_W:0] ranges_wr;
+  logic [     RSC_PTR_W:0] ranges_rd;
+  logic [     RSC_PTR_W:0] ranges_held;
+  logic [STORE_COUNT_W-1:0] store_sum;  // store REs of every job taken so far
+  logic                    store_take;
+  logic                    store_meets;
+  logic                    store_wraps;
+
+  assign ranges_held = ranges_wr - ranges_rd;
+  assign store_wraps = (WIN_W + 1)'(job_desc.win_base) + (WIN_W + 1)'(job_count) > (WIN_W + 1)'(WINDOW_RES);
+  assign store_take = ITER_EN && u_dut.job_take && job_desc.pass == PASS_STORE;
+
+  // Every address of the job is tried against every held range.
+  always_comb begin
+    store_meets = 1'b0;
+    for (int index = 0; index < RSC_JOBS; index++) begin
+      logic [RSC_PTR_W-1:0] entry;
+      entry = ranges_rd[RSC_PTR_W-1:0] + RSC_PTR_W'(index);
+      for (int offset = 0; offset < MAX_RES; offset++) begin
+        logic [WIN_W-1:0] address;
+        logic [WIN_W-1:0] into;
+        address = job_desc.win_base + WIN_W'(offset);
+        into = address - range_first[entry];
+        if ((RSC_PTR_W + 1)'(index) < ranges_held && RE_COUNT_W'(offset) < job_count
+            && into < WIN_W'(range_count[entry])) begin
+          store_meets = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      ranges_wr <= '0;
+      ranges_rd <= '0;
+      store_sum <= '0;
+    end else begin
+      if (rsc.valid) ranges_wr <= ranges_wr + 1'b1;
+      if (rsc_done) ranges_rd <= ranges_rd + 1'b1;
+      if (store_take) store_sum <= store_sum + STORE_COUNT_W'(job_count);
+    end
+    if (rsc.valid) begin
+      range_first[ranges_wr[RSC_PTR_W-1:0]] <= job_desc.win_base;
+      range_count[ranges_wr[RSC_PTR_W-1:0]] <= job_count;
+    end
+  end
+
+  // The iterative pass ends only a job it holds.
+  always_comb begin
+    if (rsc_done) assume (ranges_held != '0 && !reset);
+  end
+
+  // Induction needs the held ranges, the RE count and the overlap flag of RE ingress tied to the
+  // reference. The flag was taken a cycle earlier, when at least the ranges held now were held.
+  if (ITER_CHECKS) begin : g_iter_links
+    logic [RSC_PTR_W-1:0] slot_ahead [RSC_JOBS];
+
+    for (genvar slot = 0; slot < RSC_JOBS; slot++) begin : g_slot
+      assign slot_ahead[slot] = RSC_PTR_W'(slot) - ranges_rd[RSC_PTR_W-1:0];
+    end
+
+    always_comb begin
+      if (checking) begin
+        assert (u_dut.g_iter.range_wr == ranges_wr[RSC_PTR_W-1:0]);
+        assert (u_dut.g_iter.range_rd == ranges_rd[RSC_PTR_W-1:0]);
+        assert (u_dut.g_iter.range_count == ranges_held);
+        assert (u_dut.g_iter.store_total == store_sum);
+        for (int slot = 0; slot < RSC_JOBS; slot++) begin
+          if ((RSC_PTR_W + 1)'(slot_ahead[slot]) < ranges_held) begin
+            assert (u_dut.g_iter.ranges[slot].first == range_first[slot]);
+            assert (u_dut.g_iter.ranges[slot].count == (WIN_W + 1)'(range_count[slot]));
+          end
+        end
+        if (u_dut.g_iter.count_valid) begin
+          assert (offer_q && u_dut.g_iter.count_q == RE_IDX_W'(job_count));
+        end
+        if (u_dut.g_iter.check_valid) begin
+          assert (u_dut.g_iter.count_valid);
+          assert (!store_meets || u_dut.g_iter.overlap_q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (ITER_CHECKS && checking) begin
+      assert (ranges_held <= (RSC_PTR_W + 1)'(RSC_JOBS));
+      assert (!(store_take && store_meets));
+    end
+    if (ITER_CHECKS && checking && rsc.valid) begin
+      assert (rsc_ready && ranges_held != (RSC_PTR_W + 1)'(RSC_JOBS));
+      assert (job_valid && job_desc.pass == PASS_RESCORE && job.advance);
+      assert (rsc.slot == job_slot && rsc.tag == job_desc.tag && rsc.win_base == job_desc.win_base);
+      assert (rsc.count == (WIN_W + 1)'(job_count));
+      assert (rsc.layers == job_desc.layers && rsc.modulation == job_desc.modulation);
+      assert (rsc.store_mark == store_sum);
+    end
+    if (!ITER_EN && PACE_CHECKS && checking) begin
+      assert (!rsc.valid);
     end
   end
 
   // COVERS
   always_comb begin
+    if (ITER_CHECKS && checking) begin
+      cover (rsc.valid && ranges_held == (RSC_PTR_W + 1)'(RSC_JOBS - 1));
+      cover (store_take && ranges_held != '0);
+      cover (job_valid && job_desc.pass == PASS_STORE && store_meets && rsc_done);
+      cover (job_valid && job_desc.pass == PASS_STORE && store_meets && store_wraps);
+    end
     if (ORDER_CHECKS && checking) begin
       cover (re.valid && re.sb.last_of_job);
       cover (re.valid && re.sb.erasure && re.sb.re_index != '0);
     end
-    if (!ORDER_CHECKS && checking) begin
+    if (PACE_CHECKS && checking) begin
       cover (re.valid && re.sb.erasure);
       cover (re.valid && re.sb.lane && re.sb.last_of_job);
-      cover (outstanding == CREDIT_W'(RE_CREDITS));
+      cover (outstanding == CREDIT_W'(RE_CREDITS_P));
       cover (late_last);
     end
   end

@@ -28,7 +28,7 @@ delete @coi %n
 opt_clean
 
 [files]
-pkg/tgl_pkg.sv
+rtl/tgl_pkg.sv
 rtl/tgl_job_if.sv
 rtl/tgl_ram_sp.sv
 rtl/tgl_job_table.sv

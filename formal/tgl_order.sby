@@ -1,4 +1,4 @@
-# proof: bounded, smtbmc yices, depth 26
+# proof: bounded, abc bmc3, depth 26
 [tasks]
 prove
 cover
@@ -10,11 +10,11 @@ cover: mode cover
 cover: depth 26
 
 [engines]
-prove: smtbmc yices
+prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
+read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
 prep -top tgl_order_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -29,7 +29,7 @@ delete @coi %n
 opt_clean
 
 [files]
-pkg/tgl_pkg.sv
+rtl/tgl_pkg.sv
 rtl/tgl_job_if.sv
 rtl/tgl_ctx_re_if.sv
 rtl/tgl_re_if.sv
@@ -40,6 +40,7 @@ rtl/tgl_evt_if.sv
 rtl/tgl_rsc_if.sv
 rtl/tgl_iter_res_if.sv
 rtl/tgl_ram_sp.sv
+rtl/tgl_fifo.sv
 rtl/tgl_ingress_re.sv
 rtl/tgl_egress.sv
 formal/tgl_order_formal.sv

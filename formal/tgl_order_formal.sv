@@ -2,11 +2,15 @@
 module tgl_order_formal
   import tgl_pkg::*;
 #(
+    parameter int RE_CREDITS_P = 4,
+    parameter int RUN_RES_P = 4,
+    parameter int LOAD_LEAD_P = 2,
+    parameter int JOB_DEPTH_P = 4,
     parameter int NUM_PRB = 4,
     parameter int MAX_PRB_COUNT = 1,
     parameter int MAX_JOB_SYMBOLS = 1,
     parameter int JOBS_AHEAD = 4,
-    parameter int FIFO_DEPTH = (RUN_RES > 4) ? 4 : 2,  // below RUN_RES
+    parameter int FIFO_DEPTH = (RUN_RES_P > 4) ? 4 : 2,  // below RUN_RES_P
     parameter int RUN_DEPTH = 2,
     parameter int PIPE_LAT = 2  // stands in for ROT_LAT + KB_LAT + LLR_LAT
 ) (
@@ -21,9 +25,9 @@ module tgl_order_formal
     input logic              m_llr_tready
 );
 
-  localparam int RE_COUNT_W = $clog2(MAX_PRB_COUNT * RUN_RES * MAX_JOB_SYMBOLS + 1);
+  localparam int RE_COUNT_W = $clog2(MAX_PRB_COUNT * RUN_RES_P * MAX_JOB_SYMBOLS + 1);
   localparam int AHEAD_W = $clog2(JOBS_AHEAD);
-  localparam int DEPTH = RE_CREDITS + 1;
+  localparam int DEPTH = RE_CREDITS_P + 1;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int SLOTS = 2 ** PTR_W;
   localparam int ID_W = PTR_W + 2;
@@ -77,8 +81,11 @@ module tgl_order_formal
   assign rescored.job_error = 1'b0;
 
   tgl_ingress_re #(
-      .FIFO_DEPTH(FIFO_DEPTH),
-      .RUN_DEPTH (RUN_DEPTH)
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .RUN_RES_P   (RUN_RES_P),
+      .LOAD_LEAD_P (LOAD_LEAD_P),
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .RUN_DEPTH   (RUN_DEPTH)
   ) u_ingress (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -106,7 +113,10 @@ module tgl_order_formal
   logic                   m_llr_tlast;
   logic [    TUSER_W-1:0] m_llr_tuser;
 
-  tgl_egress u_egress (
+  tgl_egress #(
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .JOB_DEPTH_P (JOB_DEPTH_P)
+  ) u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctl         (ctl),
@@ -197,7 +207,7 @@ module tgl_order_formal
     for (int symbol = 0; symbol < MAX_JOB_SYMBOLS; symbol++) begin
       for (int prb = 0; prb < MAX_PRB_COUNT; prb++) begin
         if (SYM_W'(symbol) < job_desc.symbols && PRB_W'(prb) < job_desc.prb_count) begin
-          job_count = job_count + RE_COUNT_W'(RUN_RES);
+          job_count = job_count + RE_COUNT_W'(RUN_RES_P);
         end
       end
     end
@@ -306,7 +316,7 @@ module tgl_order_formal
       assert (m_llr_tlast == (head_end && out_count == job_exp_count[out_job] - 1'b1));
     end
     if (checking) begin
-      assert ((PTR_W + 1)'(adm_wr - adm_rd) <= (PTR_W + 1)'(RE_CREDITS));
+      assert ((PTR_W + 1)'(adm_wr - adm_rd) <= (PTR_W + 1)'(RE_CREDITS_P));
     end
   end
 

@@ -2,7 +2,8 @@
 module tgl_order_sva
   import tgl_pkg::*;
 #(
-    parameter int PIPE_LAT = ROT_LAT + KB_LAT + LLR_LAT
+    parameter int PIPE_LAT = ROT_LAT + KB_LAT + LLR_LAT,
+    parameter int RE_CREDITS_P = RE_CREDITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module tgl_order_sva
     input logic [    TUSER_W-1:0] tuser
 );
 
-  localparam int DEPTH = RE_CREDITS + 1;
+  localparam int DEPTH = RE_CREDITS_P + 1;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int PIPE_W = $clog2(PIPE_LAT + 1);
 
@@ -94,7 +95,7 @@ module tgl_order_sva
     end
   end
 
-  assert property (@(posedge clk) disable iff (reset) held <= (PTR_W + 1)'(RE_CREDITS))
+  assert property (@(posedge clk) disable iff (reset) held <= (PTR_W + 1)'(RE_CREDITS_P))
   else $error("more REs admitted and not sent than credits");
 
   assert property (@(posedge clk) disable iff (reset) handshake |-> held != '0)
@@ -111,7 +112,9 @@ module tgl_order_sva
 
 endmodule
 
-bind tgl_top tgl_order_sva u_order_sva (
+bind tgl_top tgl_order_sva #(
+    .RE_CREDITS_P(RE_CREDITS_P)
+) u_order_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .dp_reset (ctl.dp_reset),

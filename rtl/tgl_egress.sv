@@ -3,6 +3,7 @@ module tgl_egress
   import tgl_pkg::*;
 #(
     parameter bit ITER_EN = 1'b0,
+    parameter int RE_CREDITS_P = RE_CREDITS,  // REs the result buffer holds
     parameter int JOB_DEPTH_P = JOB_DEPTH  // slots of the job table, in push order
 ) (
     input logic clk,
@@ -26,7 +27,11 @@ module tgl_egress
   localparam int RE_BYTES = MAX_LAYERS * 8;
   localparam int RE_W = RE_BYTES * LLR_W;
   localparam int BYTES_W = $clog2(RE_BYTES + 1);
-  localparam int PTR_W = $clog2(RE_CREDITS);
+  localparam int PTR_W = $clog2(RE_CREDITS_P);
+
+  if ((RE_CREDITS_P & (RE_CREDITS_P - 1)) != 0) begin : g_credits_check
+    $error("RE_CREDITS_P must be a power of two");
+  end
 
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
@@ -164,7 +169,7 @@ module tgl_egress
   // a cycle without a write.
   logic     [ PTR_W:0] write_ptr;
   logic     [ PTR_W:0] fetch_ptr;
-  re_meta_t            meta_q       [RE_CREDITS];
+  re_meta_t            meta_q       [RE_CREDITS_P];
   logic                fetch;
   logic                bypass;
   logic                fetch_return;
@@ -172,7 +177,7 @@ module tgl_egress
   logic     [RE_W-1:0] buffer_rdata;
 
   tgl_ram_sp #(
-      .DEPTH(RE_CREDITS),
+      .DEPTH(RE_CREDITS_P),
       .WIDTH(RE_W)
   ) u_buffer (
       .clk  (clk),

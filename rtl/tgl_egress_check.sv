@@ -1,7 +1,9 @@
 // Stream, buffer and credit checks of egress, bound into every instance.
 module tgl_egress_check
   import tgl_pkg::*;
-(
+#(
+    parameter int RE_CREDITS_P = RE_CREDITS
+) (
     input logic clk,
     input logic rst_n,
     input logic dp_reset,
@@ -26,11 +28,11 @@ module tgl_egress_check
     input logic                   tlast,
     input logic [    TUSER_W-1:0] tuser,
 
-    input logic [$clog2(RE_CREDITS):0] write_ptr,
-    input logic [$clog2(RE_CREDITS):0] fetch_ptr
+    input logic [$clog2(RE_CREDITS_P):0] write_ptr,
+    input logic [$clog2(RE_CREDITS_P):0] fetch_ptr
 );
 
-  localparam int COUNT_W = $clog2(RE_CREDITS) + 2;
+  localparam int COUNT_W = $clog2(RE_CREDITS_P) + 2;
 
   logic reset;
   logic [COUNT_W-1:0] outstanding;  // REs taken in and not yet returned as credits
@@ -95,13 +97,13 @@ module tgl_egress_check
   assert property (@(posedge clk) disable iff (reset) res_valid |=> !res_valid [* RE_CYCLES - 1])
   else $error("results closer than %0d cycles", RE_CYCLES);
 
-  assert property (@(posedge clk) disable iff (reset) outstanding <= COUNT_W'(RE_CREDITS))
-  else $error("more than %0d REs held, credits overrun", RE_CREDITS);
+  assert property (@(posedge clk) disable iff (reset) outstanding <= COUNT_W'(RE_CREDITS_P))
+  else $error("more than %0d REs held, credits overrun", RE_CREDITS_P);
 
   assert property (@(posedge clk) disable iff (reset) give |-> outstanding != '0)
   else $error("credit returned with no RE held");
 
-  assert property (@(posedge clk) disable iff (reset) buffered <= COUNT_W'(RE_CREDITS))
+  assert property (@(posedge clk) disable iff (reset) buffered <= COUNT_W'(RE_CREDITS_P))
   else $error("result buffer overflow");
 
   assert property (@(posedge clk) disable iff (reset) give == (re_out && !beat_rescore))
@@ -141,13 +143,15 @@ module tgl_egress_check
   cover property (@(posedge clk) tvalid && !tready);
   cover property (@(posedge clk) tvalid && tready && tlast);
   cover property (@(posedge clk) tvalid && tkeep == '0);
-  cover property (@(posedge clk) outstanding == COUNT_W'(RE_CREDITS));
+  cover property (@(posedge clk) outstanding == COUNT_W'(RE_CREDITS_P));
   cover property (@(posedge clk) rescored_valid && rescored_ready);
   cover property (@(posedge clk) rescored_valid && !rescored_ready);
 
 endmodule
 
-bind tgl_egress tgl_egress_check u_egress_check (
+bind tgl_egress tgl_egress_check #(
+    .RE_CREDITS_P(RE_CREDITS_P)
+) u_egress_check (
     .clk           (clk),
     .rst_n         (rst_n),
     .dp_reset      (ctl.dp_reset),

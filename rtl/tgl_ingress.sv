@@ -2,8 +2,9 @@
 module tgl_ingress
   import tgl_pkg::*;
 #(
-    parameter int NUM_PRB_P = NUM_PRB,  // PRBs per bank
-    parameter bit ITER_EN   = 1'b0
+    parameter int NUM_PRB_P    = NUM_PRB,     // PRBs per bank
+    parameter int RE_CREDITS_P = RE_CREDITS,
+    parameter bit ITER_EN      = 1'b0
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -49,9 +50,10 @@ module tgl_ingress
   // Two assembled REs are enough to keep admission busy at full rate, and a deeper queue would only add
   // waiting time to the RE latency.
   tgl_ingress_re #(
-      .SEQ_W     (SEQ_W),
-      .FIFO_DEPTH(2),
-      .ITER_EN   (ITER_EN)
+      .SEQ_W       (SEQ_W),
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .FIFO_DEPTH  (2),
+      .ITER_EN     (ITER_EN)
   ) u_re (
       .clk        (clk),
       .rst_n      (rst_n),

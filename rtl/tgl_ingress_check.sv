@@ -2,67 +2,65 @@
 module tgl_ingress_check
   import tgl_pkg::*;
 #(
-    parameter int NUM_PRB_P  = NUM_PRB,
-    parameter int FIFO_DEPTH = 4,
-    parameter int RUN_DEPTH  = 4,
-    parameter bit ITER_EN    = 1'b0
+    parameter int NUM_PRB_P    = NUM_PRB,
+    parameter int RE_CREDITS_P = RE_CREDITS,
+    parameter int RUN_DEPTH    = 4,
+    parameter bit ITER_EN      = 1'b0
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic                                                  dp_reset,
-    input logic                                                  flush,
-    input logic                                                  s_re_tvalid,
-    input logic                                                  s_re_tready,
-    input logic       [                AXIS_W-1:0]               s_re_tdata,
-    input logic                                                  s_re_tlast,
-    input logic                                                  s_ch_tvalid,
-    input logic                                                  s_ch_tready,
-    input logic       [                AXIS_W-1:0]               s_ch_tdata,
-    input logic                                                  s_ch_tlast,
-    input logic                                                  s_apr_tvalid,
-    input logic                                                  s_apr_tready,
-    input logic       [                AXIS_W-1:0]               s_apr_tdata,
-    input logic                                                  s_apr_tlast,
-    input logic                                                  drain_req,
-    input logic                                                  apr_req_valid,
-    input logic                                                  apr_req_ready,
-    input logic                                                  apr_rsp_valid,
-    input logic                                                  apr_rsp_ready,
-    input logic       [    MAX_LAYERS*8*APR_W+1:0]               apr_rsp,
-    input logic                                                  rsc_valid,
-    input logic                                                  rsc_ready,
-    input logic                                                  re_valid,
-    input re_sb_t                                                re_sb,
-    input logic                                                  ctx_re_bank,
-    input logic       [                 PRB_W-1:0]               ctx_re_prb,
-    input ctx_state_e                                            ctx_re_state,
-    input logic       [                SLOT_W-1:0]               ctx_re_owner,
-    input logic                                                  ctx_re_trigger,
-    input logic                                                  ctx_re_entry,
-    input logic                                                  credit_give,
-    input logic                                                  ctx_ch_is_free,
-    input logic                                                  ctx_ch_claim,
-    input logic       [                 PRB_W-1:0]               ctx_ch_prb,
-    input logic                                                  mat_valid,
-    input logic                                                  mat_ready,
-    input logic                                                  mat_last,
-    input logic       [                       3:0]               mat_row_index,
-    input mat_hdr_t                                              mat_hdr,
-    input logic       [            MAX_LAYERS-1:0][2*DATA_W-1:0] mat_row,
-    input logic       [$clog2(FIFO_DEPTH + 1)-1:0]               re_fifo_count,
-    input logic                                                  re_fifo_push,
-    input logic       [       $clog2(RUN_DEPTH):0]               re_run_wr,
-    input logic       [       $clog2(RUN_DEPTH):0]               re_run_pend,
-    input logic       [       $clog2(RUN_DEPTH):0]               re_run_bind,
-    input logic                                                  ch_row_fire,
-    input logic                                                  ch_out_busy,
-    input logic                                                  ch_out_buf,
-    input logic       [                       4:0]               ch_out_row,
-    input logic                                                  ch_write_buf,
-    input logic       [                       3:0]               ch_rx_row
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              dp_reset,
+    input logic                                              flush,
+    input logic                                              s_re_tvalid,
+    input logic                                              s_re_tready,
+    input logic       [            AXIS_W-1:0]               s_re_tdata,
+    input logic                                              s_re_tlast,
+    input logic                                              s_ch_tvalid,
+    input logic                                              s_ch_tready,
+    input logic       [            AXIS_W-1:0]               s_ch_tdata,
+    input logic                                              s_ch_tlast,
+    input logic                                              s_apr_tvalid,
+    input logic                                              s_apr_tready,
+    input logic       [            AXIS_W-1:0]               s_apr_tdata,
+    input logic                                              s_apr_tlast,
+    input logic                                              drain_req,
+    input logic                                              apr_req_valid,
+    input logic                                              apr_req_ready,
+    input logic                                              apr_rsp_valid,
+    input logic                                              apr_rsp_ready,
+    input logic       [MAX_LAYERS*8*APR_W+1:0]               apr_rsp,
+    input logic                                              rsc_valid,
+    input logic                                              rsc_ready,
+    input logic                                              re_valid,
+    input re_sb_t                                            re_sb,
+    input logic                                              ctx_re_bank,
+    input logic       [             PRB_W-1:0]               ctx_re_prb,
+    input ctx_state_e                                        ctx_re_state,
+    input logic       [            SLOT_W-1:0]               ctx_re_owner,
+    input logic                                              ctx_re_trigger,
+    input logic                                              ctx_re_entry,
+    input logic                                              credit_give,
+    input logic                                              ctx_ch_is_free,
+    input logic                                              ctx_ch_claim,
+    input logic       [             PRB_W-1:0]               ctx_ch_prb,
+    input logic                                              mat_valid,
+    input logic                                              mat_ready,
+    input logic                                              mat_last,
+    input logic       [                   3:0]               mat_row_index,
+    input mat_hdr_t                                          mat_hdr,
+    input logic       [        MAX_LAYERS-1:0][2*DATA_W-1:0] mat_row,
+    input logic       [   $clog2(RUN_DEPTH):0]               re_run_wr,
+    input logic       [   $clog2(RUN_DEPTH):0]               re_run_pend,
+    input logic       [   $clog2(RUN_DEPTH):0]               re_run_bind,
+    input logic                                              ch_row_fire,
+    input logic                                              ch_out_busy,
+    input logic                                              ch_out_buf,
+    input logic       [                   4:0]               ch_out_row,
+    input logic                                              ch_write_buf,
+    input logic       [                   3:0]               ch_rx_row
 );
 
-  localparam int CREDIT_W = $clog2(RE_CREDITS + 1) + 1;
+  localparam int CREDIT_W = $clog2(RE_CREDITS_P + 1) + 1;
   localparam int RUN_PTR_W = $clog2(RUN_DEPTH) + 1;
 
   logic in_reset;
@@ -229,7 +227,7 @@ module tgl_ingress_check
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
-      credits <= CREDIT_W'(RE_CREDITS);
+      credits <= CREDIT_W'(RE_CREDITS_P);
     end else begin
       credits <= credits_next;
     end
@@ -238,8 +236,8 @@ module tgl_ingress_check
   assert property (@(posedge clk) disable iff (in_reset) credits_next >= 0)
   else $error("RE admitted without a credit");
 
-  assert property (@(posedge clk) disable iff (in_reset) credits_next <= CREDIT_W'(RE_CREDITS))
-  else $error("credit returned above %0d", RE_CREDITS);
+  assert property (@(posedge clk) disable iff (in_reset) credits_next <= CREDIT_W'(RE_CREDITS_P))
+  else $error("credit returned above %0d", RE_CREDITS_P);
 
   // CONTEXT CLAIM
   assert property (@(posedge clk) disable iff (in_reset) ctx_ch_claim |-> int'(ctx_ch_prb) < NUM_PRB_P)
@@ -303,20 +301,11 @@ module tgl_ingress_check
   else $error("unknown matrix header");
 
   // INTERNAL QUEUES
-  localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
-
   logic [RUN_PTR_W-1:0] runs_held;
   logic [RUN_PTR_W-1:0] runs_loaded;
 
   assign runs_held   = re_run_wr - re_run_bind;
   assign runs_loaded = re_run_pend - re_run_bind;
-
-  assert property (@(posedge clk) disable iff (in_reset) re_fifo_count <= FIFO_CNT_W'(FIFO_DEPTH))
-  else $error("RE FIFO holds %0d", re_fifo_count);
-
-  assert property (@(posedge clk) disable iff (in_reset)
-      re_fifo_push |-> re_fifo_count != FIFO_CNT_W'(FIFO_DEPTH))
-  else $error("push into a full RE FIFO");
 
   assert property (@(posedge clk) disable iff (in_reset) runs_held <= RUN_PTR_W'(RUN_DEPTH))
   else $error("run queue overflow");
@@ -340,8 +329,9 @@ module tgl_ingress_check
 endmodule
 
 bind tgl_ingress tgl_ingress_check #(
-    .NUM_PRB_P(NUM_PRB_P),
-    .ITER_EN  (ITER_EN)
+    .NUM_PRB_P   (NUM_PRB_P),
+    .RE_CREDITS_P(RE_CREDITS_P),
+    .ITER_EN     (ITER_EN)
 ) u_ingress_check (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -385,8 +375,6 @@ bind tgl_ingress tgl_ingress_check #(
     .mat_row_index (mat.row_index),
     .mat_hdr       (mat.hdr),
     .mat_row       (mat.row),
-    .re_fifo_count (u_re.fifo_count),
-    .re_fifo_push  (u_re.fifo_push),
     .re_run_wr     (u_re.run_wr),
     .re_run_pend   (u_re.run_pend),
     .re_run_bind   (u_re.run_bind),

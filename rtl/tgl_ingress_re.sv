@@ -3,7 +3,10 @@ module tgl_ingress_re
   import tgl_pkg::*;
 #(
     parameter int SEQ_W = SLOT_W + 1,
-    parameter int FIFO_DEPTH = 4,  // below RUN_RES, so the binder never passes an untriggered run
+    parameter int RE_CREDITS_P = RE_CREDITS,
+    parameter int RUN_RES_P = RUN_RES,  // REs of a PRB run
+    parameter int LOAD_LEAD_P = LOAD_LEAD,
+    parameter int FIFO_DEPTH = 4,  // below RUN_RES_P, so the binder never passes an untriggered run
     parameter int RUN_DEPTH = 4,
     parameter bit ITER_EN = 1'b0,
     parameter int RSC_JOBS = 4  // rescore jobs the iterative pass holds
@@ -28,17 +31,21 @@ module tgl_ingress_re
     output wait_e waiting  // WAIT_S_RE, WAIT_CTX, WAIT_EGRESS or WAIT_NONE
 );
 
-  localparam int SC_W = $clog2(RUN_RES);
+  localparam int SC_W = $clog2(RUN_RES_P);
   localparam int RUN_PTR_W = $clog2(RUN_DEPTH) + 1;
-  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  localparam int FIFO_CNT_W = FIFO_PTR_W + 1;
-  localparam int CREDIT_W = $clog2(RE_CREDITS + 1);
-  localparam int LEAD_W = $clog2(LOAD_LEAD + 1);
+  localparam int CREDIT_W = $clog2(RE_CREDITS_P + 1);
+  localparam int LEAD_W = $clog2(LOAD_LEAD_P + 1);
   localparam int PACE_W = $clog2(RE_CYCLES + 1);
   localparam int WORD_W = 2 * DATA_W;
   localparam int HALF_PORTS = MAX_PORTS / 2;
 
   typedef logic [MAX_PORTS-1:0][WORD_W-1:0] y_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    re_sb_t           sb;
+    y_t               y;
+  } re_entry_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
@@ -67,8 +74,8 @@ module tgl_ingress_re
     $error("RUN_DEPTH must be a power of two");
   end
 
-  if (FIFO_DEPTH >= RUN_RES) begin : g_fifo_depth_check
-    $error("FIFO_DEPTH must stay below RUN_RES");
+  if (FIFO_DEPTH >= RUN_RES_P) begin : g_fifo_depth_check
+    $error("FIFO_DEPTH must stay below RUN_RES_P");
   end
 
   logic reset;
@@ -92,8 +99,8 @@ module tgl_ingress_re
 
   // RUN GENERATOR
   // Runs are listed from the descriptors ahead of the REs, because the next run's trigger is due
-  // 48 cycles before its first RE arrives, possibly in the next job. The job pointer therefore
-  // advances once the job's last run is listed.
+  // LOAD_LEAD_P cycles before its first RE arrives, possibly in the next job. The job pointer
+  // therefore advances once the job's last run is listed.
   logic             gen_active;
   run_t             gen_job;  // fields that hold for every run of the job
   logic [PRB_W-1:0] gen_first_prb;
@@ -280,7 +287,7 @@ module tgl_ingress_re
     end
 
     always_ff @(posedge clk) begin
-      count_q <= (prb_symbols << 3) + (prb_symbols << 2);
+      count_q <= prb_symbols * RE_IDX_W'(RUN_RES_P);
       if (handover) ranges[range_wr] <= job_range;
     end
 
@@ -308,21 +315,21 @@ module tgl_ingress_re
   end
 
   // RE FIFO
-  re_sb_t                  fifo_sb    [FIFO_DEPTH];
-  y_t                      fifo_y     [FIFO_DEPTH];
-  logic   [     SEQ_W-1:0] fifo_seq   [FIFO_DEPTH];
-  logic   [FIFO_PTR_W-1:0] fifo_wr;
-  logic   [FIFO_PTR_W-1:0] fifo_rd;
-  logic   [FIFO_CNT_W-1:0] fifo_count;
-  logic                    fifo_room;
-  logic                    fifo_push;
-  logic                    head_valid;
-  re_sb_t                  head_sb;
-  logic                    admit;
+  re_entry_t                            bind_entry;
+  re_entry_t                            head_entry;
+  logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                 fifo_room;
+  logic                                 fifo_push;
+  logic                                 head_valid;
+  re_sb_t                               head_sb;
+  logic                                 admit;
 
-  assign fifo_room = fifo_count != FIFO_CNT_W'(FIFO_DEPTH);
-  assign head_valid = fifo_count != '0;
-  assign head_sb = fifo_sb[fifo_rd];
+  assign head_sb = head_entry.sb;
+
+  // The FIFO checker bound into tgl_fifo watches the occupancy.
+  logic unused_fifo_count;
+
+  assign unused_fifo_count = ^fifo_count;
 
   // BINDER
   bind_mode_e                bind_mode;
@@ -356,7 +363,7 @@ module tgl_ingress_re
 
   assign beat = s_re_tvalid && s_re_tready && !flush && (bind_mode == BIND_NORMAL);
   assign drop_beat = s_re_tvalid && s_re_tready && !flush && (bind_mode == BIND_DROP);
-  assign job_last_re = bind_run.last_of_job && (bind_sc == SC_W'(RUN_RES - 1));
+  assign job_last_re = bind_run.last_of_job && (bind_sc == SC_W'(RUN_RES_P - 1));
 
   // An RE is pushed on its second beat, on a first beat with TLAST, or as an erasure after an
   // early TLAST.
@@ -438,7 +445,7 @@ module tgl_ingress_re
       end
 
       if (fifo_push) begin
-        if (bind_sc == SC_W'(RUN_RES - 1)) begin
+        if (bind_sc == SC_W'(RUN_RES_P - 1)) begin
           bind_sc  <= '0;
           run_bind <= run_bind + 1'b1;
         end else begin
@@ -479,29 +486,23 @@ module tgl_ingress_re
   end
 
   // FIFO STORAGE
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      fifo_wr <= '0;
-      fifo_rd <= '0;
-      fifo_count <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_wr <= (fifo_wr == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_wr + 1'b1;
-      end
-      if (admit) begin
-        fifo_rd <= (fifo_rd == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_rd + 1'b1;
-      end
-      fifo_count <= fifo_count + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(admit);
-    end
-  end
+  assign bind_entry = '{seq: bind_run.seq, sb: bind_sb, y: bind_y};
 
-  always_ff @(posedge clk) begin
-    if (fifo_push) begin
-      fifo_sb[fifo_wr]  <= bind_sb;
-      fifo_y[fifo_wr]   <= bind_y;
-      fifo_seq[fifo_wr] <= bind_run.seq;
-    end
-  end
+  tgl_fifo #(
+      .WIDTH($bits(re_entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (dp_reset),
+      .push     (fifo_push),
+      .push_data(bind_entry),
+      .pop      (admit),
+      .head     (head_entry),
+      .valid    (head_valid),
+      .room     (fifo_room),
+      .count    (fifo_count)
+  );
 
   // RUN TRIGGER
   // The query port shows the pending run. A READY context owned by the run's job stays so until
@@ -528,7 +529,7 @@ module tgl_ingress_re
       pend_ready <= 1'b0;
       trigger_q <= 1'b0;
       outstanding <= 1'b0;
-      lead_count <= LEAD_W'(LOAD_LEAD);
+      lead_count <= LEAD_W'(LOAD_LEAD_P);
       run_pend <= '0;
     end else begin
       if (pend_load) begin
@@ -546,7 +547,7 @@ module tgl_ingress_re
       end
       if (trigger_go) begin
         lead_count <= LEAD_W'(1);
-      end else if (lead_count != LEAD_W'(LOAD_LEAD)) begin
+      end else if (lead_count != LEAD_W'(LOAD_LEAD_P)) begin
         lead_count <= lead_count + 1'b1;
       end
     end
@@ -576,13 +577,13 @@ module tgl_ingress_re
 
   assign pace_ok = pace_count == PACE_W'(RE_CYCLES);
   assign credit_ok = credits != '0;
-  assign run_ok = !head_sb.first_of_run || (outstanding && (lead_count == LEAD_W'(LOAD_LEAD)));
+  assign run_ok = !head_sb.first_of_run || (outstanding && (lead_count == LEAD_W'(LOAD_LEAD_P)));
   assign admit = head_valid && pace_ok && credit_ok && run_ok;
   assign admit_first = admit && head_sb.first_of_run;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      credits <= CREDIT_W'(RE_CREDITS);
+      credits <= CREDIT_W'(RE_CREDITS_P);
       pace_count <= PACE_W'(RE_CYCLES);
       lane <= 1'b0;
       re.valid <= 1'b0;
@@ -606,7 +607,7 @@ module tgl_ingress_re
     if (admit) begin
       re.sb <= head_sb;
       re.sb.lane <= lane;
-      re.y <= fifo_y[fifo_rd];
+      re.y <= head_entry.y;
     end
   end
 
@@ -625,7 +626,7 @@ module tgl_ingress_re
   always_comb begin
     waiting = WAIT_NONE;
     if (head_valid) begin
-      job_seq = fifo_seq[fifo_rd];
+      job_seq = head_entry.seq;
       if (head_sb.first_of_run && !outstanding) begin
         waiting = WAIT_CTX;
       end else if (!credit_ok) begin

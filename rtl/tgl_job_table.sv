@@ -29,10 +29,14 @@ module tgl_job_table
   logic [CNT_W-1:0] fetch_ptr[CLIENTS];
   logic [CNT_W-1:0] take_ptr[CLIENTS];
   logic [CNT_W-1:0] tail;
+  logic [CNT_W-1:0] occupancy;
 
+  // The pointers wrap at CNT_W bits, which is narrower than count when DEPTH is below JOB_DEPTH, so
+  // the difference is taken at pointer width before it is widened.
   assign tail = take_ptr[OWNER];
-  assign count = (head - tail);
-  assign full = (count == CNT_W'(DEPTH));
+  assign occupancy = head - tail;
+  assign count = (SLOT_W + 1)'(occupancy);
+  assign full = (occupancy == CNT_W'(DEPTH));
   assign empty = (head == tail);
   assign push_slot = head[PTR_W-1:0];
 

@@ -5,7 +5,8 @@ module tgl_top
   parameter bit LR_EN = 1'b1,
   parameter bit ITER_EN = 1'b1,
   parameter int NUM_PRB_P = NUM_PRB,
-  parameter int JOB_DEPTH_P = JOB_DEPTH
+  parameter int JOB_DEPTH_P = JOB_DEPTH,
+  parameter int RE_CREDITS_P = RE_CREDITS
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -125,8 +126,9 @@ module tgl_top
 
   // INGRESS
   tgl_ingress #(
-    .NUM_PRB_P(NUM_PRB_P),
-    .ITER_EN  (ITER_EN)
+    .NUM_PRB_P   (NUM_PRB_P),
+    .RE_CREDITS_P(RE_CREDITS_P),
+    .ITER_EN     (ITER_EN)
   ) u_ingress (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -277,8 +279,9 @@ module tgl_top
 
   // EGRESS
   tgl_egress #(
-    .ITER_EN    (ITER_EN),
-    .JOB_DEPTH_P(JOB_DEPTH_P)
+    .ITER_EN     (ITER_EN),
+    .RE_CREDITS_P(RE_CREDITS_P),
+    .JOB_DEPTH_P (JOB_DEPTH_P)
   ) u_egress (
     .clk         (clk),
     .rst_n       (rst_n),
