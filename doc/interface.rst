@@ -58,7 +58,7 @@ The ports and their packing are the same in every build. A build without the ite
 Streams
 -------
 
-Every complex word on a stream is 32 bits, with I in ``[15:0]`` and Q in ``[31:16]``, both S4.11. Entry ``n`` of a beat sits at ``tdata[32n+31:32n]``. Stream ports follow AXI4-Stream: a beat moves in a cycle where both ``tvalid`` and ``tready`` are high.
+Every complex word on a stream is 32 bits, with I in ``[15:0]`` and Q in ``[31:16]``, both S4.11. Entry ``n`` of a beat sits at ``tdata[32n+31:32n]``. Stream ports follow AXI4-Stream: a beat moves in a cycle where both ``tvalid`` and ``tready`` are high. An input stream takes beats only for a job in the job table. A beat presented before its job is pushed is held by the source and taken as the first beat of that job once the job is pushed.
 
 Channel stream (s_ch)
     Each matrix is 17 beats. The header beat carries the noise variance ``sigma^2`` in ``[15:0]`` (U2.14), and the other bits are ignored. Beats 1 to 16 carry one receive port each, port ``k`` in beat ``k+1``, with layer ``j`` in entry ``j``. ``tlast`` is high on beat 16. Entries for ports at or above the job's port count, and for layers at or above its layer count, are ignored. Matrices are sent in job order and, within a job, for PRBs in ascending order.
@@ -193,7 +193,7 @@ A noise variance of zero is valid. It gives no regularization and the saturated 
 Resets
 ------
 
-``rst_n`` resets the whole block. While it is low, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The block accepts transfers from the first cycle after ``rst_n`` is high again.
+``rst_n`` resets the whole block and is synchronous. From the first rising edge at which it is sampled low until it is high again, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. In the cycle before that edge the outputs still follow the state before the reset, and a transfer made in it is lost with that state. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
 
 Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 

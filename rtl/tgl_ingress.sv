@@ -46,6 +46,19 @@ module tgl_ingress
   logic  [SEQ_W-1:0] ch_seq;
   wait_e             ch_waiting;
 
+  // DRAINING
+  // The input streams stop for the drain phase of a soft reset, so no beat is taken between the
+  // SOFT_RESET write and the flush.
+  logic              s_re_valid;
+  logic              s_re_ready;
+  logic              s_ch_valid;
+  logic              s_ch_ready;
+
+  assign s_re_valid  = s_re_tvalid && !ctl.drain_req;
+  assign s_re_tready = s_re_ready && !ctl.drain_req;
+  assign s_ch_valid  = s_ch_tvalid && !ctl.drain_req;
+  assign s_ch_tready = s_ch_ready && !ctl.drain_req;
+
   // RE SIDE
   // Two assembled REs are enough to keep admission busy at full rate, and a deeper queue would only add
   // waiting time to the RE latency.
@@ -59,8 +72,8 @@ module tgl_ingress
       .rst_n      (rst_n),
       .dp_reset   (ctl.dp_reset),
       .flush      (ctl.flush),
-      .s_re_tvalid(s_re_tvalid),
-      .s_re_tready(s_re_tready),
+      .s_re_tvalid(s_re_valid),
+      .s_re_tready(s_re_ready),
       .s_re_tdata (s_re_tdata),
       .s_re_tlast (s_re_tlast),
       .job        (job_re),
@@ -83,8 +96,8 @@ module tgl_ingress
       .rst_n      (rst_n),
       .dp_reset   (ctl.dp_reset),
       .flush      (ctl.flush),
-      .s_ch_tvalid(s_ch_tvalid),
-      .s_ch_tready(s_ch_tready),
+      .s_ch_tvalid(s_ch_valid),
+      .s_ch_tready(s_ch_ready),
       .s_ch_tdata (s_ch_tdata),
       .s_ch_tlast (s_ch_tlast),
       .job        (job_ch),
@@ -132,7 +145,7 @@ module tgl_ingress
     assign apr.rsp_llr = '0;
     assign apr.rsp_missing = 1'b0;
     assign apr.rsp_error = 1'b0;
-    assign unused_apr = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, ctl.drain_req, apr.req_valid,
+    assign unused_apr = ^{s_apr_tvalid, s_apr_tdata, s_apr_tlast, apr.req_valid,
                           apr.req_bytes, apr.req_last, apr.rsp_ready};
   end
 
