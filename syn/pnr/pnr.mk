@@ -1,0 +1,140 @@
+include syn/pnr/units.mk
+
+# Keep the goal of a plain make call, whichever file is included first.
+pnr_default_goal := $(.DEFAULT_GOAL)
+
+# SETTINGS
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_JOBS ?= 2
+PNR_CONFIG := syn/config.mk
+PNR_CHECK_SCRIPT := syn/pnr/check.tcl
+PNR_CLOCK := clk
+PNR_CORNERS := WC BC
+# $(call pnr_flow_dir,UNIT,KIND): results, reports or logs of the flow
+pnr_flow_dir = $(PNR_DIR)/$(1)/flow/$(2)/asap7/$(1)/base
+pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(LIB_DIR)/$(macro).lib)
+# Functional models of the cells, for the reset check of the synthesized netlist
+PNR_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+# ALL UNITS
+.PHONY: pnr pnr-units
+pnr:
+	@[ -n "$(strip $(PNR_UNITS))" ] || { echo "pnr: PNR_UNITS is empty"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(PNR_JOBS) -k pnr-units || true
+	@passed=0; failed=0; \
+	printf '%-11s %7s %6s %8s %5s %8s %8s %8s %8s %4s %6s %7s %7s %6s %6s %6s %s\n' unit cells macros area util \
+	  wc_setup wc_hold bc_setup bc_hold drc routed equiv reset synth_s flow_s eq_s result; \
+	for unit in $(PNR_UNITS); do \
+	  if [ -f $(PNR_DIR)/$$unit/summary.txt ]; then cat $(PNR_DIR)/$$unit/summary.txt; else echo "$$unit no summary"; fi; \
+	  if [ -f $(RESULTS_DIR)/pnr_$$unit.pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "pnr: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+pnr-units: $(PNR_UNITS:%=pnr-%)
+
+# ONE UNIT
+# A unit passes only if its synthesized netlist leaves reset with the listed outputs known, every net is
+# routed, the router leaves no DRC violation, setup and hold slack are not negative at either corner,
+# every port but the clock has a minimum and a maximum delay, the clock keeps its period and the routed
+# netlist is proved equal to the RTL. The run ends early only when synthesis or the flow leaves nothing
+# to check, and the summary shows a dash for every figure not reached.
+pnr-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-%:
+	@[ -n "$(PNR_TOP_$*)" ] || { echo "pnr $*: no row in syn/pnr/units.mk"; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/ref $(PNR_DIR)/$*/eq/net $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/pnr_$*.pass && touch $(RESULTS_DIR)/pnr_$*.fail
+	@dir=$(PNR_DIR)/$*; results=$(call pnr_flow_dir,$*,results); reports=$(call pnr_flow_dir,$*,reports); \
+	logs=$(call pnr_flow_dir,$*,logs); check=$$reports/pnr_check.rpt; \
+	cells=-; macros=-; area=-; util=-; drc=-; routed=-; equiv=-; reset=-; synth_s=-; flow_s=-; eq_s=-; \
+	declare -A slack=([WC_setup]=- [WC_hold]=- [BC_setup]=- [BC_hold]=-); \
+	failures=(); \
+	fail() { failures+=("$$1"); echo "pnr $*: $$1"; }; \
+	finish() { \
+	  printf '%-11s %7s %6s %8s %5s %8s %8s %8s %8s %4s %6s %7s %7s %6s %6s %6s %s\n' $* $$cells $$macros $$area $$util \
+	    $${slack[WC_setup]} $${slack[WC_hold]} $${slack[BC_setup]} $${slack[BC_hold]} $$drc $$routed $$equiv $$reset \
+	    $$synth_s $$flow_s $$eq_s $$([ $${#failures[@]} -eq 0 ] && echo pass || echo fail) > $$dir/summary.txt; \
+	  printf '%s\n' "$${failures[@]}" > $$dir/failures.txt; \
+	  cat $$dir/summary.txt; \
+	  [ $${#failures[@]} -eq 0 ] || exit 1; \
+	  mv $(RESULTS_DIR)/pnr_$*.fail $(RESULTS_DIR)/pnr_$*.pass; \
+	}; \
+	echo "pnr $*: $(PNR_TOP_$*) $(PNR_PARAMS_$*)"; \
+	start=$$(date +%s); \
+	$(call synth_run,$$dir/synth/record.json,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(DONT_USE_CELLS),$$dir/synth,$(SYNTH_MARGIN)) \
+	  > $$dir/synth/synth.log 2>&1 || true; \
+	synth_s=$$(( $$(date +%s) - start )); \
+	grep -Eq '$(SYNTH_PASS)' $$dir/synth/record.json 2>/dev/null && test -s $$dir/synth/$(PNR_TOP_$*).v \
+	  || { fail "synthesis failed, see $$dir/synth/synth.log"; finish; }; \
+	\
+	if [ -n "$(PNR_RESET_OUTPUTS_$*)" ]; then \
+	  mkdir -p $$dir/reset; \
+	  python3 syn/pnr/reset_bench.py --netlist $$dir/synth/$(PNR_TOP_$*).v --top $(PNR_TOP_$*) --clock $(PNR_CLOCK) \
+	    --outputs "$(PNR_RESET_OUTPUTS_$*)" --out $$dir/reset/tb_reset.sv > $$dir/reset/sim.log 2>&1 \
+	    && timeout $(TEST_TIMEOUT) $(call sim_run,tb_reset,$(SEED),$(SIM_NETLIST_FLAGS) $(PNR_CELL_MODELS) \
+	      $$dir/synth/$(PNR_TOP_$*).v $$dir/reset/tb_reset.sv) >> $$dir/reset/sim.log 2>&1 \
+	    && grep -q '^TEST PASSED' $$dir/reset/sim.log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$dir/reset/sim.log \
+	    && reset=known || { reset=unknown; fail "control outputs unknown after reset, see $$dir/reset/sim.log"; }; \
+	fi; \
+	\
+	start=$$(date +%s); \
+	mkdir -p $$results; \
+	cp -p $$dir/synth/$(PNR_TOP_$*).v $$results/1_2_yosys.v; \
+	cp -p $(SDC) $$results/1_2_yosys.sdc; \
+	$(call pnr_flow,$(PNR_CONFIG),$$dir/flow,$*,$$dir/synth/$(PNR_TOP_$*).v,$$results,finish) \
+	  > $$dir/flow.log 2>&1 || fail "the flow failed, see $$dir/flow.log"; \
+	flow_s=$$(( $$(date +%s) - start )); \
+	outputs=yes; \
+	for file in 6_final.odb 6_final.sdc 6_final.spef 6_final.v 6_final.gds; do \
+	  [ -s $$results/$$file ] || { outputs=no; fail "the flow left no $$file"; }; \
+	done; \
+	[ $$outputs = yes ] || finish; \
+	\
+	$(call pnr_script,$(PNR_CONFIG),$$dir/flow,$*,$$dir/synth/$(PNR_TOP_$*).v,$$results,$(PNR_CHECK_SCRIPT)) \
+	  > $$dir/check.log 2>&1 || fail "the check script failed, see $$dir/check.log"; \
+	[ -s $$check ] || { fail "no $$check"; finish; }; \
+	read -r cells macros area util < <(sed -n \
+	  's/^cells \([0-9]*\) macros \([0-9]*\) area \([0-9.]*\) utilization \([0-9.]*\)$$/\1 \2 \3 \4/p' $$check) || true; \
+	[ -n "$$util" ] || { cells=-; macros=-; area=-; util=-; fail "no cell count in $$check"; }; \
+	for corner in $(PNR_CORNERS); do \
+	  for kind in setup hold; do \
+	    value=$$(sed -n "s/^slack $$corner $$kind worst \(-\{0,1\}[0-9.]*\) total .*/\1/p" $$check); \
+	    if [ -z "$$value" ]; then fail "no $$corner $$kind slack in $$check"; continue; fi; \
+	    slack[$${corner}_$$kind]=$$value; \
+	    awk -v value=$$value 'BEGIN { exit !(value >= 0) }' || fail "$$corner $$kind slack $$value ps, see $$reports/pnr_paths.rpt"; \
+	  done; \
+	done; \
+	unrouted=$$(sed -n 's/^nets [0-9]* unrouted \([0-9]*\)$$/\1/p' $$check); \
+	if [ -z "$$unrouted" ]; then fail "no routing count in $$check"; \
+	elif [ "$$unrouted" -eq 0 ]; then routed=yes; else routed=no; fail "$$unrouted nets unrouted, see $$dir/check.log"; fi; \
+	missing=$$(sed -n 's/^ports [0-9]* missing delays \([0-9]*\)$$/\1/p' $$check); \
+	if [ -z "$$missing" ]; then fail "no port delay count in $$check"; \
+	elif [ "$$missing" -ne 0 ]; then fail "$$missing port delays missing, see $$dir/check.log"; fi; \
+	period_synth=$$(grep -o -- '-period [0-9.]*' $$results/1_synth.sdc || true); \
+	period_final=$$(grep -o -- '-period [0-9.]*' $$results/6_final.sdc || true); \
+	[ -n "$$period_synth" ] && [ "$$period_synth" = "$$period_final" ] \
+	  || fail "clock period changed from '$$period_synth' to '$$period_final'"; \
+	\
+	drc=$$(grep -Eo '$(PNR_DRC_COUNT)' $$logs/5_2_route.log 2>/dev/null | tail -n 1 | grep -Eo '[0-9]+$$' || true); \
+	if [ -z "$$drc" ]; then drc=-; fail "no DRC count in $$logs/5_2_route.log"; \
+	elif [ "$$drc" -ne 0 ]; then fail "$$drc DRC violations, see $$reports/5_route_drc.rpt"; fi; \
+	\
+	start=$$(date +%s); \
+	cp $$results/6_final.v $$dir/eq/net/$(PNR_TOP_$*).v; \
+	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*)) \
+	  > $$dir/eq/ref.log 2>&1 || fail "no equivalence reference, see $$dir/eq/ref.log"; \
+	golden_x=free; \
+	grep -Eq '$(EQUIV_DONT_CARE)' $$dir/eq/ref/findings.txt 2>/dev/null && golden_x=dont_care; \
+	$(call equiv_job,$(PNR_TOP_$*),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(PNR_CLOCK),$$golden_x) > $$dir/eq/job.yaml; \
+	if [ -d $$dir/synth/stages ]; then \
+	  cp -r $$dir/synth/stages $$dir/eq/stages; \
+	  $(call equiv_hints,stages) >> $$dir/eq/job.yaml; \
+	fi; \
+	code=0; ( $(call equiv_run,$$dir/eq,job.yaml) ) > $$dir/eq/equiv.log 2>&1 || code=$$?; \
+	eq_s=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq $(EQUIV_PASS_EXIT) ] && grep -Eq '$(EQUIV_PASS)' $$dir/eq/equiv.log; then equiv=equal; \
+	else equiv=exit$$code; fail "equivalence ended with exit code $$code, see $$dir/eq/equiv.log"; fi; \
+	finish
+
+.DEFAULT_GOAL := $(pnr_default_goal)

@@ -1,0 +1,82 @@
+# UNITS
+# Each unit is laid out on its own, with the same configuration and constraint file. A row gives the
+# top module, its parameters, the core utilization in percent, the macros that the unit holds and the
+# control outputs that must be known once its synthesized netlist leaves reset (none: not simulated).
+PNR_UNITS ?= kbest_leaf ctx_state kbest_root bounds regs invsqrt sort8 nr_recip isqrt ctx_sched gain_comp
+
+# Tree search, leaf stage at full size
+PNR_TOP_kbest_leaf := tgl_kbest_stage
+PNR_PARAMS_kbest_leaf := LEVEL=0 ROOT=0
+PNR_UTIL_kbest_leaf := 40
+PNR_MACROS_kbest_leaf :=
+PNR_RESET_OUTPUTS_kbest_leaf :=
+
+# Tree search, root stage at full size
+PNR_TOP_kbest_root := tgl_kbest_stage
+PNR_PARAMS_kbest_root := LEVEL=15 ROOT=1
+PNR_UTIL_kbest_root := 40
+PNR_MACROS_kbest_root :=
+PNR_RESET_OUTPUTS_kbest_root :=
+
+# Context states and owners, both banks of 273 PRBs
+PNR_TOP_ctx_state := tgl_ctx_state
+PNR_PARAMS_ctx_state :=
+PNR_UTIL_ctx_state := 40
+PNR_MACROS_ctx_state :=
+PNR_RESET_OUTPUTS_ctx_state := claim_free ready_done query_state query_owner readback_state readback_owner
+
+# Lattice bounds per level
+PNR_TOP_bounds := tgl_bounds
+PNR_PARAMS_bounds :=
+PNR_UTIL_bounds := 40
+PNR_MACROS_bounds :=
+PNR_RESET_OUTPUTS_bounds :=
+
+# Registers with the job table, whose memory is a macro
+PNR_TOP_regs := tgl_regs
+PNR_PARAMS_regs :=
+PNR_UTIL_regs := 40
+PNR_MACROS_regs := fakeram7_256x34
+PNR_RESET_OUTPUTS_regs :=
+
+# Context read scheduler
+PNR_TOP_ctx_sched := tgl_ctx_sched
+PNR_PARAMS_ctx_sched :=
+PNR_UTIL_ctx_sched := 40
+PNR_MACROS_ctx_sched :=
+PNR_RESET_OUTPUTS_ctx_sched := rot_read tree_read tree_busy_ahead llr_read xform_read
+
+# Shift-and-add inverse square root of the reduction
+PNR_TOP_invsqrt := tgl_invsqrt
+PNR_PARAMS_invsqrt :=
+PNR_UTIL_invsqrt := 40
+PNR_MACROS_invsqrt :=
+PNR_RESET_OUTPUTS_invsqrt :=
+
+# Newton-Raphson reciprocal, as the QR array and the reduction use it
+PNR_TOP_nr_recip := tgl_nr_recip
+PNR_PARAMS_nr_recip := IN_W=16 FI=10 FO=14 WO=24
+PNR_UTIL_nr_recip := 40
+PNR_MACROS_nr_recip :=
+PNR_RESET_OUTPUTS_nr_recip := out_valid
+
+# Integer square root
+PNR_TOP_isqrt := tgl_isqrt
+PNR_PARAMS_isqrt :=
+PNR_UTIL_isqrt := 40
+PNR_MACROS_isqrt :=
+PNR_RESET_OUTPUTS_isqrt := out_valid
+
+# Eight-key sorting network
+PNR_TOP_sort8 := tgl_sort8
+PNR_PARAMS_sort8 :=
+PNR_UTIL_sort8 := 40
+PNR_MACROS_sort8 :=
+PNR_RESET_OUTPUTS_sort8 := out_valid
+
+# CORDIC gain compensation with the folded iteration
+PNR_TOP_gain_comp := tgl_gain_comp
+PNR_PARAMS_gain_comp :=
+PNR_UTIL_gain_comp := 40
+PNR_MACROS_gain_comp :=
+PNR_RESET_OUTPUTS_gain_comp :=
