@@ -1,0 +1,50 @@
+# PLACE AND ROUTE
+# The stock flow runs with the router in place of its OpenROAD executable and starts from the netlist of
+# synthesis. Make would otherwise rebuild the flow's own synthesis outputs, so they are passed with -o.
+PNR_ROUTER := laypnr
+PNR_CORES ?= 3
+PNR_FLOW_MAKEFILE = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/Makefile
+# $(call pnr_flow,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,TARGETS)
+pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(abspath $(5))/1_2_yosys.v -o $(abspath $(5))/1_2_yosys.sdc $(6)
+# $(call pnr_script,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,SCRIPT): an OpenROAD script in the flow's environment
+pnr_script = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(6)))
+# The detailed router's count after its last iteration
+PNR_DRC_COUNT := DRT-0199\] *Number of violations = [0-9]+
+
+# GATE-LEVEL SIMULATION
+# The cell models run without their timing, so the netlist starts from unknown values with no delays.
+SIM_NETLIST_FLAGS := -nospecify
+
+# EQUIVALENCE
+EQUIV := eqcheck
+EQUIV_BUDGET_S ?= 3600
+# Findings of the reference that let an unknown value of the RTL match anything
+EQUIV_DONT_CARE := ^(x|undriven|full_case|parallel_case)\b
+# $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS)
+equiv_ref = $(SYNTH) ref --top $(1) $(addprefix -G,$(2)) $(addprefix --lib ,$(6)) -f $(3) -o $(4) --findings $(5)
+# $(call equiv_job,TOP,LIBS,CLOCK,GOLDEN_X): the job, with the reference in ref/ and the netlist in net/
+equiv_job = printf '%s\n' \
+  "input_paths:" \
+  "  - ['ref/ref.v', 'ref/ref.v.boxes']" \
+  "  - ['net/$(1).v', 'ref/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst $(equiv_space),$(equiv_comma)$(equiv_space),$(foreach lib,$(2),'$(lib)'))]" \
+  "mode: replace" \
+  "golden_x: $(4)" \
+  "coarse_cells: true" \
+  "clock: ['$(3)']" \
+  "threads: $(PNR_CORES)" \
+  "budget_wall_s: $(EQUIV_BUDGET_S)" \
+  "report_json: report.json"
+equiv_comma := ,
+equiv_empty :=
+equiv_space := $(equiv_empty) $(equiv_empty)
+# $(call equiv_hints,DIR): the stages that synthesis wrote, which guide the search and are not believed
+equiv_hints = printf '%s\n' "hints: ['$(1)']"
+# $(call equiv_run,DIR,JOB)
+equiv_run = cd $(1) && $(EQUIV) --config $(2)
+EQUIV_PASS_EXIT := 0
+EQUIV_PASS := Verdict: EQUIVALENT \(exit 0\)
