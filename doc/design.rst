@@ -103,17 +103,21 @@ The reference on the fixed-point design of iterative LR-aided K-best detection (
 Context preparation timing
 --------------------------
 
-==================================================  ==========  =========
+==================================================  ==========  ==========
 Step                                                Budget      Design
-==================================================  ==========  =========
+==================================================  ==========  ==========
 channel ingress, last row beat to the first row     16          12
+offered
+wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         412
-reduction at the cap of 16, last QR beat to last    600         581 worst
-reduced beat                                                    found
-bounds and context write to READY                   64          3
-==================================================  ==========  =========
+reduction at the cap of 16, last QR beat to last    600         547 bound,
+reduced beat                                                    533 seen
+bounds beat, bounds register, context write to      64          4
+READY
+total                                               1,024       989 bound
+==================================================  ==========  ==========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 276 cycles on average back to back. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16. The reduction's 581 cycles is the worst over the contexts we searched for the longest swap sequences (``make test``, unit test ``unit_lll`` reports 551 over its own set). A bound over every channel is not proved, and a rough sum of every worst event at once comes to about 650 cycles (see the README's known issues).
+The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop, and the sum of the chain comes to 989 cycles. The 35 cycles left must cover the cycles in which the context store holds a prepared beat for a consumer load (see Context store write stalls). ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
 
 QR array
 --------
@@ -125,11 +129,46 @@ Lattice reduction
 
 ``tgl_lll`` sits between the QR array and the bounds unit in the reduction builds. It takes the real-form QR beats of a context, reduces the leading ``2L`` dimensions and sends the four beats of ``T^-1`` and the four of ``T`` ahead of the reduced reciprocals, displacement, columns and rows. Two engines take contexts in turn, and contexts leave in the order they came. Each engine holds R, T, T^-1, the displacement and the 16 reciprocals in flops and loads the beats straight into them, so the loop starts when RCOL 15 arrives, about 16 cycles before the last beat of the context.
 
-The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units, and an iteration that needs one of them waits for it. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
+The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
 
 The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
 
-One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. A group that overflows is dropped, and the group behind it, already started from the dropped results, is issued again.
+One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of small multipliers, 16 rounding adders and about 900 registers.
+
+Reduction latency
+~~~~~~~~~~~~~~~~~
+
+The latency of the reduction, from the last QR beat in to the last reduced beat out, follows from the events of the context's loop. With the QR beats arriving back to back and the output never held, a context of ``n`` real dimensions leaves after
+
+``2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 38 + a``
+
+cycles, where the events cost:
+
+=====  ==============================================================  ========
+Event  Cause                                                           Cycles
+=====  ==============================================================  ========
+P      loop pass, one issued every other cycle                         2
+Wk     swap at k >= 2, through the inverse square root, the Givens     20
+       pair, the rotated rows and the write, and the refill of the
+       loop for the pass at k - 1
+W1     swap at k = 1, whose next pass also needs the new reciprocal    24
+       of row 0
+X      reciprocal wait, when the pass after a swap at k >= 2 keeps     2
+       its pair and the pass at k needs the new reciprocal of row
+       k - 1
+E      the loop ends on a swap that would saturate and waits for the   16
+       rotated rows
+n - 1  final size reduction group, with or without overflow            4
+a      wait for the engine's group slot                                0 to 3
+=====  ==============================================================  ========
+
+The other 38 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the drain, the 42 unload beats and the output register.
+
+A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 41`` cycles, which is 547 at ``n = 16`` and ``C = 16``.
+
+At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 547 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
+
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 533 cycles, with 432 of the 446 loop cycles that the bound allows. We found no channel with more than 9 reciprocal waits among 16 swaps, which is where the remaining 14 cycles lie.
 
 Bounds
 ------
