@@ -193,7 +193,7 @@ A noise variance of zero is valid. It gives no regularization and the saturated 
 Resets
 ------
 
-``rst_n`` resets the whole block and is synchronous. From the first rising edge at which it is sampled low until it is high again, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. In the cycle before that edge the outputs still follow the state before the reset, and a transfer made in it is lost with that state. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
+``rst_n`` resets the whole block and is synchronous. It must be held low for at least two cycles. From the first rising edge at which it is sampled low until it is high again, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. In the cycle before that edge the outputs still follow the state before the reset, and a transfer made in it is lost with that state. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
 
 Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 

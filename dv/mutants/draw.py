@@ -34,6 +34,7 @@ UNITS = [
              "rtl/tgl_lll_qrot.sv", "rtl/tgl_invsqrt.sv"], "unit_lll"),
     ("bounds", ["rtl/tgl_bounds.sv"], "top_lll_corner"),
     ("iter", ["rtl/tgl_iter.sv", "rtl/tgl_iter_rescore.sv", "rtl/tgl_ingress_apr.sv"], "top_iter_store_rescore"),
+    ("fifo", ["rtl/tgl_fifo.sv"], "top_random_mixed_a"),
 ]
 
 # FIXED OPERATOR LIST

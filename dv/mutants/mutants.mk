@@ -6,11 +6,24 @@ MUTANT_BUILD ?= $(BUILD_DIR)/mutants
 MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 900
 MUTANTS ?=
-EQY ?= eqy
+MUTANT_PROOF_TIMEOUT ?= 600
+MUTANT_PROOF_JOBS ?= 2
+YOSYS ?= yosys
+SBY ?= sby
 
 .PHONY: mutants
 mutants:
 	@mkdir -p $(MUTANT_BUILD)
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVERS) --build $(MUTANT_BUILD) \
 	  --results $(MUTANT_BUILD)/results.tsv --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  --make "$(MAKE)" --eqy "$(EQY)" $(if $(strip $(MUTANTS)),--only $(MUTANTS))
+	  --make "$(MAKE)" --yosys "$(YOSYS)" --sby "$(SBY)" --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
+	  $(if $(strip $(MUTANTS)),--only $(MUTANTS))
+
+# Rows with a proof in dv/mutants/equiv are proved equivalent without a simulation. A proof that
+# fails, times out or ends undecided fails the target.
+.PHONY: mutant-proofs
+mutant-proofs:
+	@mkdir -p $(MUTANT_BUILD)/proofs
+	@python3 dv/mutants/run.py --proofs-only --table $(MUTANT_TABLE) --build $(MUTANT_BUILD)/proofs \
+	  --jobs $(MUTANT_PROOF_JOBS) --proof-timeout $(MUTANT_PROOF_TIMEOUT) --yosys "$(YOSYS)" --sby "$(SBY)" \
+	  $(if $(strip $(MUTANTS)),--only $(MUTANTS))

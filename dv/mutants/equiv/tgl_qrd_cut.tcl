@@ -1,0 +1,47 @@
+# Reads one copy of the QR array, cuts the directions its boundary computes and brings the
+# tags and directions of the cells out to ports. Arguments: RTL folder, harness folder, name.
+set rtl [lindex $argv 0]
+set equiv [lindex $argv 1]
+set name [lindex $argv 2]
+set sources {tgl_pkg tgl_qrd_sched_pkg tgl_qrd_pkg tgl_mat_if tgl_prep_if tgl_cordic_stage
+  tgl_cordic_chain tgl_gain_comp tgl_nr_recip tgl_qrd_boundary tgl_qrd_unit tgl_qrd}
+set files {}
+foreach source $sources {
+  lappend files $rtl/$source.sv
+}
+
+# The rotation engines only carry data, which the cut replaces, so they are left empty.
+yosys read_slang --blackboxed-module tgl_cordic_chain --blackboxed-module tgl_gain_comp \
+  {*}$files $equiv/tgl_qrd_flat.sv --top tgl_qrd_flat
+yosys hierarchy -top tgl_qrd_flat
+yosys proc
+yosys flatten
+yosys delete t:*tgl_cordic_chain* t:*tgl_gain_comp*
+
+# BOUNDARY CUT
+yosys cd tgl_qrd_flat
+foreach wire {start_negate first_dir first_dir_last second_dir second_dir_last} {
+  yosys rename u_qrd.u_boundary.$wire cut_$wire
+}
+yosys expose -input w:cut_*
+
+# OBSERVED TAGS AND DIRECTIONS
+# Each of the 12 cells has 17 tags of 14 bits, 17 direction pairs and one negate.
+yosys rename u_qrd.u_boundary.start_tag obs_start_tag
+foreach signal {op_tag dir_use start_negate} width {238 34 1} {
+  set parts {}
+  for {set unit 11} {$unit >= 0} {incr unit -1} {
+    lappend parts "\\u_qrd.g_unit\[$unit\].u_unit.$signal"
+  }
+  yosys add -wire obs_unit_$signal [expr {12 * $width}]
+  yosys connect -set obs_unit_$signal [join $parts ,]
+}
+yosys expose w:obs_*
+yosys cd ..
+
+# Only the control outputs stay ports, so the datapath falls away before the memories are mapped.
+yosys delete -port w:prep_data w:prep_hdr w:prep_status
+yosys opt_clean
+yosys memory
+yosys opt -fast
+yosys rename tgl_qrd_flat $name
