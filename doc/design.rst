@@ -112,12 +112,39 @@ wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         412
 reduction at the cap of 16, last QR beat to last    600         547 bound,
 reduced beat                                                    533 seen
-bounds beat, bounds register, context write to      64          4
-READY
-total                                               1,024       989 bound
+bounds beat, bounds register, context write to      64          4, and 32
+READY, and write holds for consumer loads                       held
+total                                               1,024       1,021 bound
 ==================================================  ==========  ==========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop, and the sum of the chain comes to 989 cycles. The 35 cycles left must cover the cycles in which the context store holds a prepared beat for a consumer load (see Context store write stalls). ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
+The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
+
+Context store write stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write side of the context store takes a prepared beat into one stage and writes it from there. A beat waits in the stage while a consumer load reads its memory in that cycle, and ``prep`` ready stays low while it waits. Readback never holds a beat, because it waits for the loads and the writes alike. The loads come from one trigger per run of 12 REs, at least 48 cycles apart, and each trigger reads:
+
+- the rotation memory on 18 consecutive cycles, alternating between the even and the odd bank,
+- each tree group at its four levels, at least 6 cycles apart,
+- the LLR memory on one cycle, followed in reduction builds by the transform memory on 4 cycles that alternate between its banks.
+
+A beat that meets its bank therefore waits one cycle, and by then the load has moved on. Loads of different triggers are too far apart to meet the same beat twice. The last beat is the exception. It can meet the rotation bank, then the LLR read, and then the rotation bank again when the rotation load of a later trigger overlaps that LLR read.
+
+===================================  =========================  ==========
+Beat                                 Waits for                  Worst hold
+===================================  =========================  ==========
+TINV 0-3 and T 0-3 (reduction)       transform bank             1 each
+DIAG 0-1 and QROW 0-14               rotation bank              1 each
+RCOL 3, 7, 11 and 15                 tree group                 1 each
+QROW 15, the last beat               rotation bank, LLR read    3
+BOUNDS and the other RCOL beats      nothing                    0
+===================================  =========================  ==========
+
+The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain stays within the requirement at 989 + 32 = 1,021 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 547 + 32 = 613 of its 672 cycles.
+
+Our sources send the beats of a context back to back. A load window can then put the stream in step with its bank only once, so such a context is held at most 9 cycles (1 on the transform beats, 1 on DIAG, 4 on the tree rows and 3 on the rows of Q, the last beat included), or 8 without reduction.
+
+``tgl_ctx_check`` rebuilds the write stage from the ``prep`` handshake. It asserts the limit of the table for every beat and the total of 32 or 24 cycles for every context, so every top-level test checks the bound.
 
 QR array
 --------

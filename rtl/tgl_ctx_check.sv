@@ -360,6 +360,65 @@ module tgl_ctx_check
       prep_valid && prep_ready && prep_last |-> ##[0:READY_BUDGET] ready_set)
   else $error("context not written within %0d cycles of its last beat", READY_BUDGET);
 
+  // WRITE HOLD
+  // A beat waits in the write stage only for a load read of its own memory. Loads read the
+  // rotation and transform banks in turn and the levels of a tree group at least six cycles apart,
+  // so one wait is a single cycle. The last beat also waits for the llr read, after which a
+  // rotation load can be back on its bank, so it may wait three cycles.
+  localparam int XFORM_HOLD_BEATS = LR_EN != 0 ? 8 : 0;
+  localparam int TREE_HOLD_BEATS = MAX_LEVELS / 4;
+  localparam int LAST_HOLD = 3;
+  localparam int HOLD_BOUND = XFORM_HOLD_BEATS + ROT_BEATS + TREE_HOLD_BEATS + LAST_HOLD - 1;
+  localparam int HOLD_W = $clog2(HOLD_BOUND + 2);
+
+  logic              stage_valid;
+  logic              stage_stall;
+  logic [       1:0] stage_limit;  // hold cycles allowed for the staged beat
+  logic [       1:0] stage_held;
+  logic [HOLD_W-1:0] context_held;
+  logic [       1:0] beat_limit;
+
+  // The stage is rebuilt from the handshake, because ready is low only while a staged beat waits.
+  assign stage_stall = stage_valid && !prep_ready;
+
+  always_comb begin
+    if (prep_last) begin
+      beat_limit = 2'(LAST_HOLD);
+    end else begin
+      case (prep_kind)
+        PREP_DIAG, PREP_QROW: beat_limit = 2'd1;
+        PREP_T, PREP_TINV: beat_limit = 2'(LR_EN != 0);
+        PREP_RCOL: beat_limit = 2'(prep_index[1:0] == 2'd3);
+        default: beat_limit = 2'd0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      stage_valid  <= 1'b0;
+      stage_held   <= '0;
+      context_held <= '0;
+    end else begin
+      stage_valid <= prep_valid && prep_ready || stage_stall;
+      if (prep_valid && prep_ready) stage_held <= '0;
+      else if (stage_stall) stage_held <= stage_held + 2'd1;
+      if (ready_set) context_held <= '0;
+      else if (stage_stall) context_held <= context_held + HOLD_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_valid && prep_ready) stage_limit <= beat_limit;
+  end
+
+  assert property (@(posedge clk) disable iff (reset) stage_stall |-> stage_held < stage_limit)
+  else $error("prep beat held longer than its %0d cycles", $sampled(stage_limit));
+
+  assert property (@(posedge clk) disable iff (reset)
+      stage_stall |-> int'(context_held) < HOLD_BOUND)
+  else $error("context held back more than %0d cycles by loads", HOLD_BOUND);
+
   // READBACK
   assert property (@(posedge clk) disable iff (reset) rb_ack |-> rb_req)
   else $error("readback ack without a request");
