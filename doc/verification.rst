@@ -21,7 +21,8 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low (``dv/tb/tb_port_checker.sv``);
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
 * reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``);
-* context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles (``dv/tb/tb_prep_timer.sv``);
+* context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``);
+* resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits (``rtl/*_check.sv``).
 
 A cycle watchdog ends a test that makes no progress.
@@ -39,11 +40,13 @@ unit_qrd         random matrices at every layer and port count at full rate, wit
                  full scale), against the model's QR, with interval and latency asserted
 unit_kbest       full-rate runs over every K, L and modulation, ties, centers outside the
                  bounds, narrow and shifted bounds, bit-exact lists and per-stage latency
-unit_lll         the reduction unit against the model on 227 contexts over every layer count,
+unit_lll         the reduction unit against the model on contexts over every layer count,
                  modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
-                 zero and overflowing channels, at full rate and back to back, with backpressure,
-                 a reset and a datapath reset in mid-traffic, the reduction monitor on every
-                 context, and its latency and interval measured
+                 zero and overflowing channels, contexts searched for the longest loops, at full
+                 rate and back to back, with backpressure, a reset and a datapath reset in
+                 mid-traffic, the reduction monitor on every context, and the latency of every
+                 timed context required to equal the formula of its events (doc/design.rst),
+                 with each event timed at least once and the bound checked against its budget
 unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
                  unit with and without reduction and store (random unimodular T)
 unit_regs        the register file through the offsets and fields of ``sw/tgl_regs.h``,
@@ -104,12 +107,58 @@ iter_soft_reset                        soft reset during a rescore, then a clean
 iter_status_wait                       STATUS shows s_apr while the decoder holds its LLRs
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
 iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
+iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
+                                       whose metric differences reach 1,024 and more, with products below
+                                       and above the 2^40 cut (the model fails the case if it falls short)
+iter_hard_reset_store                  rst_n in the middle of a store job and then of a rescore job
+iter_soft_reset_store                  soft reset in the middle of a store and of a rescore with every
+                                       input stalled
+lll_reset_prep                         rst_n and then a soft reset, each while a cap-heavy context is in
+                                       preparation
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
 Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
+
+Formal proofs
+-------------
+
+``make formal`` runs nine SymbiYosys proofs on the product's own RTL, with reduced size parameters set in each harness: ``RE_CREDITS_P = 4``, ``RUN_RES_P = 4``, ``LOAD_LEAD_P = 4`` (2 in the order proof), ``JOB_DEPTH_P = 4``, two PRB runs, two rescore jobs and four PRBs per bank.
+
+==================  ===============================================  ===========================
+Proof               Properties                                       Kind
+==================  ===============================================  ===========================
+egress              every RE leaves once and in order with its       k-induction, depth 12
+                    framing, credits, progress and drain within
+                    their bounds
+ingress_iter        store hold, wrapped-window overlap, rescore      k-induction, depth 12
+                    hand-over with the store mark
+job_table           push order, count, client windows, no entry      PDR
+                    freed before every client took it
+ingress_re          RE lanes, pacing, load lead, credits             PDR
+ingress_re_iter     the same with the iterative pass                 PDR
+ctx_state           a context is claimed only when FREE, made READY  PDR
+                    only by its owner and freed only by its owner
+order               result timing and sideband, credits, m_llr in    BMC, depth 26
+                    admission order
+ingress_order       job order and RE numbering through admission     BMC, depth 26
+ingress_order_iter  the same with the iterative pass                 BMC, depth 26
+==================  ===============================================  ===========================
+
+The k-induction harnesses tie every pipeline place to a reference queue, and those invariants exist only in the proofs. Every other property is also a concurrent assertion bound into every simulation (``formal/*_sva.sv``). A depth of 26 covers one job from s_re to m_llr. ``make formal-mutants`` plants a fault for each proof in a copy of the RTL and requires every proof to fail on its fault.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and runs the row's test, which must fail. These rows are deliberate test bugs and never touch the product RTL. A row whose test survives is run against its equivalence proof in ``dv/mutants/equiv`` when it has one (``make mutant-proofs`` runs the proofs alone):
+
+* M32, an out-of-range part-select of the inverse square root's valid pipe, is proved equal to the original by an induction over the matched registers (unbounded).
+* M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
+* M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
+
+Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows. Known survivors without a proof are listed with their reasons in ``dv/mutants/survivors.tsv`` and are reported without failing, and one row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
 Cover points
 ------------
@@ -122,7 +171,8 @@ Cover points
 Not covered
 -----------
 
-* A reset during the reduction's loop inside the top-level tests is exercised by the soft and hard reset tests only where a context happens to be in flight.
-* A hard reset during a rescore, and rescoring entries written before a soft reset, beyond what ``iter_unwritten`` and ``iter_soft_reset`` run.
+* ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
+* Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
+* The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
 * Line and branch coverage of the top-level tests (``make coverage`` measures the unit tests only).
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
