@@ -43,8 +43,8 @@ module tgl_ctx_state
     output logic       [SLOT_W-1:0] readback_owner
 );
 
-  ctx_state_e              state_q       [NUM_BANKS][NUM_PRB];
-  logic       [SLOT_W-1:0] owner_q       [NUM_BANKS][NUM_PRB];
+  ctx_state_e              state_q           [NUM_BANKS][NUM_PRB];
+  logic       [SLOT_W-1:0] owner_q           [NUM_BANKS][NUM_PRB];
 
   ctx_state_e              claim_state;
   ctx_state_e              ready_state;
@@ -52,36 +52,42 @@ module tgl_ctx_state
   logic                    ready_match;
 
   // QUERIES
-  // Each read is an AND-OR over the contexts, so an index past NUM_PRB reads as FREE.
+  // Each read indexes the arrays directly, so it is a balanced mux rather than a chain over the
+  // contexts. An index past NUM_PRB reads as FREE.
+  logic                    claim_in_range;
+  logic                    ready_in_range;
+  logic                    query_in_range;
+  logic                    readback_in_range;
+
+  assign claim_in_range = int'(claim_bank) < NUM_BANKS && int'(claim_prb) < NUM_PRB;
+  assign ready_in_range = int'(ready_bank) < NUM_BANKS && int'(ready_prb) < NUM_PRB;
+  assign query_in_range = int'(query_bank) < NUM_BANKS && int'(query_prb) < NUM_PRB;
+  assign readback_in_range = int'(readback_bank) < NUM_BANKS && int'(readback_prb) < NUM_PRB;
+
   always_comb begin
-    claim_state   = CTX_FREE;
-    ready_state   = CTX_FREE;
-    ready_owner_q = '0;
-    query_state   = CTX_FREE;
-    query_owner   = '0;
+    claim_state    = CTX_FREE;
+    ready_state    = CTX_FREE;
+    ready_owner_q  = '0;
+    query_state    = CTX_FREE;
+    query_owner    = '0;
     readback_state = CTX_FREE;
     readback_owner = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int prb = 0; prb < NUM_PRB; prb++) begin
-        if (claim_bank == 1'(bank) && claim_prb == PRB_W'(prb)) claim_state = state_q[bank][prb];
-        if (ready_bank == 1'(bank) && ready_prb == PRB_W'(prb)) begin
-          ready_state   = state_q[bank][prb];
-          ready_owner_q = owner_q[bank][prb];
-        end
-        if (query_bank == 1'(bank) && query_prb == PRB_W'(prb)) begin
-          query_state = state_q[bank][prb];
-          query_owner = owner_q[bank][prb];
-        end
-        if (readback_bank == 1'(bank) && readback_prb == PRB_W'(prb)) begin
-          readback_state = state_q[bank][prb];
-          readback_owner = owner_q[bank][prb];
-        end
-      end
+    if (claim_in_range) claim_state = state_q[claim_bank][claim_prb];
+    if (ready_in_range) begin
+      ready_state   = state_q[ready_bank][ready_prb];
+      ready_owner_q = owner_q[ready_bank][ready_prb];
+    end
+    if (query_in_range) begin
+      query_state = state_q[query_bank][query_prb];
+      query_owner = owner_q[query_bank][query_prb];
+    end
+    if (readback_in_range) begin
+      readback_state = state_q[readback_bank][readback_prb];
+      readback_owner = owner_q[readback_bank][readback_prb];
     end
   end
 
-  assign claim_free = claim_state == CTX_FREE &&
-      int'(claim_bank) < NUM_BANKS && int'(claim_prb) < NUM_PRB;
+  assign claim_free = claim_state == CTX_FREE && claim_in_range;
 
   // A context freed by a release in the same cycle stays FREE, so its late last write is dropped.
   assign ready_match = ready_state == CTX_BUSY && ready_owner_q == ready_owner &&
