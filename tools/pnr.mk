@@ -16,6 +16,11 @@ PNR_DRC_COUNT := DRT-0199\] *Number of violations = [0-9]+
 # GATE-LEVEL SIMULATION
 # The cell models run without their timing, so the netlist starts from unknown values with no delays.
 SIM_NETLIST_FLAGS := -nospecify
+# Threads of a netlist run
+SIM_NETLIST_THREADS ?= 3
+# $(call sim_netlist_run,TOP,SEED,SOURCES): four-state, every flop and macro output starts unknown
+sim_netlist_run = $(call sim_run,$(1),$(2),--threads $(SIM_NETLIST_THREADS) --build-threads $(SIM_NETLIST_THREADS) \
+  $(SIM_NETLIST_FLAGS) $(3))
 
 # EQUIVALENCE
 EQUIV := eqcheck
