@@ -1,4 +1,4 @@
-set options [dict create -params {} -dont_use {} -threads 1 -derate 0]
+set options [dict create -params {} -dont_use {} -threads 1 -derate 0 -stages 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -44,7 +44,11 @@ read_sdc [dict get $options -sdc]
 # The derate lengthens every register-to-register path of the layout estimate, so a met clock keeps that
 # share of the period in hand.
 set_layout_estimate -figures [list derate [dict get $options -derate]]
-synthesize
+if {[dict get $options -stages]} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 # RESULTS
 write_netlist $out/$top.v

@@ -22,13 +22,20 @@ SLANG_PASS := ^Build succeeded: 0 errors
 slang_lint = $(SLANG) $(SLANG_FLAGS) --top $(1) $(addprefix -G ,$(2)) $(3)
 
 # COVERAGE
-VERILATOR_COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal --timescale 1ns/1ps -j 0
+# Verilator stops after writing C++, and a sub-make compiles it in the calling make's job slots. Modules are
+# not inlined, so the lanes of the tree search share their code, and the C++ goes into 24 files per model to
+# save loading its header for every module. Keep the default loop unrolling: with --unroll-count 1 the LLR
+# unit test fails in Verilator alone.
+VERILATOR_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal \
+  --timescale 1ns/1ps -fno-inline --output-groups 24
+VERILATOR_COV_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VERILATOR_COV_REPORT := verilator_coverage
 COV_TOTAL_PATTERN := ^ +(line|branch) +: [0-9.]+%
 # $(call cov_build,TOP,OBJ_DIR,SOURCES)
-cov_build = $(VERILATOR) $(VERILATOR_COV_FLAGS) --top-module $(1) -Mdir $(2) $(3)
-# $(call cov_run,OBJ_DIR,TOP,SEED,DATA_FILE)
-cov_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+coverage+file+$(4)
+cov_build = ( $(VERILATOR) $(VERILATOR_COV_FLAGS) --top-module $(1) -Mdir $(2) $(3) \
+  && $(MAKE) -C $(2) -f V$(1).mk $(VERILATOR_COV_OPT) V$(1) )
+# $(call cov_run,OBJ_DIR,TOP,SEED,DATA_FILE): every variable without an initial value starts random
+cov_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2 +verilator+coverage+file+$(4)
 # $(call cov_report,DATA_FILE,ANNOTATE_DIR)
 cov_report = $(VERILATOR_COV_REPORT) --annotate $(2) $(1)
 
@@ -42,8 +49,11 @@ synth_lint = $(SYNTH) --run-record $(1) $(SYNTH_LINT_FLAGS) --top $(2) $(addpref
   $(foreach model,$(5),--ours $(model) --blackbox $(basename $(notdir $(model)))) -f $(4)
 SYNTH_SCRIPT := tools/synth.tcl
 # $(call synth_run,RECORD,TOP,PARAMS,FILELIST,SDC,LIBS,DONT_USE,OUT_DIR,DERATE)
+# SYNTH_STAGES = 1 also writes the inner stages of synthesis to OUT_DIR/stages, which guide the equivalence
+# checker and leave the netlist as it is.
+SYNTH_STAGES ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
-  -libs "$(6)" -dont_use "$(7)" -threads $(SYNTH_THREADS) -out $(8)
+  -libs "$(6)" -dont_use "$(7)" -threads $(SYNTH_THREADS) -stages $(SYNTH_STAGES) -out $(8)
 SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
