@@ -3,8 +3,10 @@ SHELL := bash
 .DELETE_ON_ERROR:
 .SUFFIXES:
 MAKEFLAGS += --no-builtin-rules
+.DEFAULT_GOAL := all
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # DESIGN
 TOP ?= tgl_top
@@ -42,6 +44,8 @@ include dv/unit/kbest/unit.mk
 include dv/unit/lll/unit.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include syn/pnr/pnr.mk
+include syn/gls/gls.mk
 
 MODEL_TESTS ?= model accuracy rescore_ber
 TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
@@ -198,19 +202,17 @@ fi
 endef
 
 # COVERAGE
-# Unit tests run once more in Verilator, which counts lines and branches.
-coverage: $(UNIT_TESTS:%=cov-unit_%)
+# The unit tests and a set of top-level tests of each shipped build run in Verilator. The report in
+# $(BUILD_DIR)/coverage/all fails on a failed run, on a cover point never hit, and below 90 % of the
+# design's lines or branches after the exclusions of dv/coverage/exclusions.txt.
+include dv/coverage/coverage.mk
 
+coverage: coverage-report
+
+# One unit test alone, reported on the files it reaches and without the targets.
 cov-unit_%:
-	@mkdir -p $(BUILD_DIR)/coverage/unit_$*
-	@$(call cov_build,tb_$*,$(BUILD_DIR)/coverage/unit_$*/obj,$(SIM_SOURCES) -f dv/unit/$*/tb.f) \
-	  > $(BUILD_DIR)/coverage/unit_$*/build.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_$*/build.log; exit 1; }
-	@timeout $(TEST_TIMEOUT) $(call cov_run,$(BUILD_DIR)/coverage/unit_$*/obj,tb_$*,$(SEED),$(BUILD_DIR)/coverage/unit_$*/coverage.dat) \
-	  > $(BUILD_DIR)/coverage/unit_$*/sim.log 2>&1 || { tail -n 20 $(BUILD_DIR)/coverage/unit_$*/sim.log; exit 1; }
-	@grep -q '^TEST PASSED' $(BUILD_DIR)/coverage/unit_$*/sim.log || { tail -n 20 $(BUILD_DIR)/coverage/unit_$*/sim.log; exit 1; }
-	@$(call cov_report,$(BUILD_DIR)/coverage/unit_$*/coverage.dat,$(BUILD_DIR)/coverage/unit_$*/annotated) \
-	  > $(BUILD_DIR)/coverage/unit_$*/report.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_$*/report.log; exit 1; }
-	@grep -E '$(COV_TOTAL_PATTERN)' $(BUILD_DIR)/coverage/unit_$*/report.log | sed 's/^/coverage unit_$*: /'
+	@$(MAKE) --no-print-directory COV_UNITS=$* COV_BUILDS= COV_PARTIAL=1 COV_REPORT_DIR=$(COV_DIR)/unit_$* \
+	  coverage-report
 
 # FORMAT
 format-check:
@@ -222,4 +224,4 @@ format-check:
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/tests $(BUILD_DIR)/results \
-	  $(BUILD_DIR)/coverage
+	  $(BUILD_DIR)/coverage $(BUILD_DIR)/pnr $(BUILD_DIR)/gls

@@ -3,7 +3,7 @@
 # model writes for it. The others are written in the testbench and named in tb_tests.svh.
 TB_MODEL_DIR := dv/model
 TB_CASE_DIR := dv/tests/cases
-TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back rank_deficient noise_zero \
+TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back layers_modulations rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
   re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps \
   throughput throughput_full latency_resident llr_bias
@@ -86,7 +86,7 @@ throughput-carrier: $(BUILDS:%=run-top_%_carrier_slots)
 # The testbench must keep building in Verilator, which later measures coverage.
 tb-verilator:
 	@mkdir -p $(or $(BUILD_DIR),build)/tb/verilator
-	@$(VERILATOR) $(VERILATOR_COV_FLAGS) --top-module tb_top --Mdir $(or $(BUILD_DIR),build)/tb/verilator/obj \
-	  $(SIM_SOURCES) -f $(TOP_TB_LIST) > $(or $(BUILD_DIR),build)/tb/verilator/build.log 2>&1 \
+	@$(call cov_build,tb_top,$(or $(BUILD_DIR),build)/tb/verilator/obj,$(SIM_SOURCES) -f $(TOP_TB_LIST)) \
+	  > $(or $(BUILD_DIR),build)/tb/verilator/build.log 2>&1 \
 	  || { tail -n 30 $(or $(BUILD_DIR),build)/tb/verilator/build.log; exit 1; }
 	@echo "tb-verilator: built"

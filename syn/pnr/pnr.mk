@@ -41,6 +41,7 @@ pnr-units: $(PNR_UNITS:%=pnr-%)
 # netlist is proved equal to the RTL. The run ends early only when synthesis or the flow leaves nothing
 # to check, and the summary shows a dash for every figure not reached.
 pnr-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-%: SYNTH_STAGES = 1
 pnr-%:
 	@[ -n "$(PNR_TOP_$*)" ] || { echo "pnr $*: no row in syn/pnr/units.mk"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/ref $(PNR_DIR)/$*/eq/net $(RESULTS_DIR)

@@ -19,13 +19,3 @@ $(KBEST_DIR)/runs_%.txt: $(KBEST_DIR)/dump_%.txt dv/unit/kbest/kbest_runs.py
 run-unit_kbest: $(KBEST_RUNS)
 	@$(call run_test,unit_kbest,tb_kbest,$(SIM_SOURCES) -f dv/unit/kbest/tb.f $(KBEST_ARGS))
 
-cov-unit_kbest: $(KBEST_RUNS)
-	@mkdir -p $(BUILD_DIR)/coverage/unit_kbest
-	@$(call cov_build,tb_kbest,$(BUILD_DIR)/coverage/unit_kbest/obj,$(SIM_SOURCES) -f dv/unit/kbest/tb.f) \
-	  > $(BUILD_DIR)/coverage/unit_kbest/build.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_kbest/build.log; exit 1; }
-	@timeout $(TEST_TIMEOUT) $(call cov_run,$(BUILD_DIR)/coverage/unit_kbest/obj,tb_kbest,$(SEED),$(BUILD_DIR)/coverage/unit_kbest/coverage.dat) \
-	  $(KBEST_ARGS) > $(BUILD_DIR)/coverage/unit_kbest/sim.log 2>&1 || { tail -n 20 $(BUILD_DIR)/coverage/unit_kbest/sim.log; exit 1; }
-	@grep -q '^TEST PASSED' $(BUILD_DIR)/coverage/unit_kbest/sim.log || { tail -n 20 $(BUILD_DIR)/coverage/unit_kbest/sim.log; exit 1; }
-	@$(call cov_report,$(BUILD_DIR)/coverage/unit_kbest/coverage.dat,$(BUILD_DIR)/coverage/unit_kbest/annotated) \
-	  > $(BUILD_DIR)/coverage/unit_kbest/report.log 2>&1 || { cat $(BUILD_DIR)/coverage/unit_kbest/report.log; exit 1; }
-	@grep -E '$(COV_TOTAL_PATTERN)' $(BUILD_DIR)/coverage/unit_kbest/report.log | sed 's/^/coverage unit_kbest: /'
