@@ -154,11 +154,12 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and runs the row's test, which must fail. These rows are deliberate test bugs and never touch the product RTL. A row whose test survives is run against its equivalence proof in ``dv/mutants/equiv`` when it has one (``make mutant-proofs`` runs the proofs alone):
 
+* M31, where stage 3 of the reduction loop keeps its valid bit through a flush, is proved equal in two steps with the loop's arithmetic results cut to shared free inputs. PDR proves on the original loop that stage 2 is empty at every flush, and a miter that assumes this proves the outputs equal, for resets of at least two cycles. The loop's input rules from the engine are assumed there and asserted only in simulation.
 * M32, an out-of-range part-select of the inverse square root's valid pipe, is proved equal to the original by an induction over the matched registers (unbounded).
 * M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
 * M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
 
-Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows. Known survivors without a proof are listed with their reasons in ``dv/mutants/survivors.tsv`` and are reported without failing, and one row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows. M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
 Cover points
 ------------
