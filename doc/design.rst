@@ -98,7 +98,7 @@ The requirement is 224 cycles. The README gives the worst RE latency measured en
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 
-The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 479 k of the design's registers (``make synth``, run on the build without reduction and without the iterative pass).
+The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 480,522 of the full build's 718,678 registers (``make synth``, counted by instance path in the netlist).
 
 Context preparation timing
 --------------------------
