@@ -67,6 +67,7 @@ regs                                   reset values, access types, SLVERR, W1C, 
 random_mixed_a, random_mixed_b         random jobs over layers, ports, modulations and K with backpressure
 random_k_sweep                         K from 1 to 8
 layers_back_to_back                    jobs with different layer counts back to back
+layers_modulations                     every layer count with every modulation, one PRB each
 rank_deficient                         two equal columns
 noise_zero                             noise variance zero
 center_outside                         SIC centers outside the lattice bounds
@@ -161,6 +162,11 @@ Mutants
 
 Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows. M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
+Coverage
+--------
+
+``make coverage`` runs the unit tests and a set of top-level tests of each shipped build (``dv/coverage/coverage.mk`` lists them) in Verilator from a random start state, merges the counts and writes ``build/coverage/all/report.txt``: line and branch coverage per RTL file and per build, and the count of every cover point. It fails below 90 % of the lines or branches, on a cover point never hit, on a failed run, and on an exclusion or a known miss that no longer matches. Exclusions (``dv/coverage/exclusions.txt``) each carry a reason: the constant functions that only set parameters, and back-to-back reads of memories whose schedule spaces their reads. Cover points that no run reaches yet are listed with reasons in ``dv/coverage/known_misses.txt`` and reported without failing.
+
 Cover points
 ------------
 
@@ -175,5 +181,4 @@ Not covered
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
 * The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
-* Line and branch coverage of the top-level tests (``make coverage`` measures the unit tests only).
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
