@@ -173,7 +173,7 @@ Cover points
 * Job parameters: layers 1 to 8, each modulation, K 1 to 8, and port counts in three ranges (a covergroup of the testbench).
 * m_llr held for 10 cycles, a two-beat RE, and a closing beat after a soft reset (port checker).
 * Erasures, RE errors without erasure, and a trigger in the cycle a run starts (ingress checker).
-* RAM accesses of each kind on every instance (RAM checker).
+* RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
 
 Not covered
 -----------
