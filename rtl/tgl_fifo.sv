@@ -23,7 +23,7 @@ module tgl_fifo #(
     $error("DEPTH must be at least 1");
   end
 
-  logic [WIDTH-1:0] slots  [DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] slots;  // packed, so it stays in flops at any size
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
 

@@ -18,7 +18,6 @@ module tgl_iter
 
   localparam int JOB_CNT_W = $clog2(RSC_JOBS + 1);
   localparam int ENTRY_CNT_W = $clog2(ENTRY_DEPTH + 1);
-  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STORE_COUNT_W = $clog2(JOB_DEPTH * WINDOW_RES) + 1;
   localparam int BYTES_W = $clog2(MAX_LAYERS * 8 + 1);
@@ -374,39 +373,36 @@ module tgl_iter
   );
 
   // OUTPUT QUEUE
-  // The LLRs keep a packed array of their own, so they stay in flops. Both queues fill in issue
-  // order, so an RE's LLRs and its sideband leave their heads together.
-  logic [OUT_DEPTH-1:0][MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr_q;
-  logic [OUT_PTR_W-1:0] out_wr;
-  logic [OUT_PTR_W-1:0] out_rd;
+  // Both queues fill in issue order, so an RE's LLRs and its sideband leave their heads together.
+  logic [MAX_LAYERS-1:0][7:0][LLR_W-1:0] out_llr;
   logic [OUT_CNT_W-1:0] out_count;
+  logic out_llr_room;
 
   assign out_pop = res.valid && res.ready;
-  assign res.valid = out_count != '0;
   assign res.sb = out_side.sb;
   assign res.perm = out_side.perm;
-  assign res.llr = out_llr_q[out_rd];
+  assign res.llr = out_llr;
   assign res.job_error = out_side.job_error;
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      out_wr <= '0;
-      out_rd <= '0;
-      out_count <= '0;
-    end else begin
-      if (done_valid) out_wr <= (out_wr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_wr + 1'b1;
-      if (out_pop) out_rd <= (out_rd == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_rd + 1'b1;
-      out_count <= out_count + OUT_CNT_W'(done_valid) - OUT_CNT_W'(out_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_valid) out_llr_q[out_wr] <= done_llr;
-  end
+  tgl_fifo #(
+      .WIDTH($bits(out_llr)),
+      .DEPTH(OUT_DEPTH)
+  ) u_llr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl.dp_reset),
+      .push     (done_valid),
+      .push_data(done_llr),
+      .pop      (out_pop),
+      .head     (out_llr),
+      .valid    (res.valid),
+      .room     (out_llr_room),
+      .count    (out_count)
+  );
 
   // The bound checkers watch the counts, and the read-ahead limit keeps the entry queue from filling.
   logic unused_flags;
 
-  assign unused_flags = ^{job_count, entry_room, entry_count, out_used, side_valid};
+  assign unused_flags = ^{job_count, entry_room, entry_count, out_used, out_count, side_valid, out_llr_room};
 
 endmodule
