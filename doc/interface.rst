@@ -144,21 +144,23 @@ ERROR
 ``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set.
 
 Context readback
-    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note in two's complement where signed. Each fills its half or byte, and bits of a word that hold no value read 0.
+    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note in two's complement where signed. A 16-bit value fills its half and an 8-bit value its byte, and a wider value sits in the low bits of its word. Bits of a word that hold no value read 0, and so do the words and fields that the table does not list.
 
     =====  ===========================  ================================================================
     Field  Content                      Words
     =====  ===========================  ================================================================
     0      rotation rows ``Q``          ``16r + k`` holds ``Q[r][2k]`` in ``[15:0]`` and ``Q[r][2k+1]`` in ``[31:16]``
     1      tree data                    ``16l + i`` holds ``nr[i][l]`` in ``[15:0]`` for ``i < l``; ``16l + 15`` holds ``r2[l]`` in ``[15:0]``, ``zmin_l`` in ``[23:16]`` and ``zmax_l`` in ``[31:24]``
-    2      LLR data                     0 the permutation, 1 ``sigma^2``, 2 ``1/sigma^2``; ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
+    2      LLR data                     0 the permutation with ``perm[k]`` in ``[3k+2:3k]``, 1 ``sigma^2``, 2 ``1/sigma^2``; ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
     3      rotation data                0 to 15 the displacement ``d``, 16 to 31 ``recip_i``
     4      ``T^-1``                     ``4i + b`` holds ``Tinv[i][4b+m]`` in byte ``m``
     5      reduction status             0 holds ``swaps`` in ``[7:0]``, CAP in ``[8]``, OVERFLOW in ``[9]``, DEGENERATE in ``[10]``
     15     state                        0 holds the state in ``[1:0]`` and the owning slot in ``[24:16]``
     =====  ===========================  ================================================================
 
-    In a build without the reduction, ``T`` reads as the identity, and fields 4 and 5 read as the identity and 0. ``CTX_STATE`` is fetched the same way as field 15. A read of ``CTX_DATA`` completes once the word has been fetched, which can take up to 64 cycles while detection loads contexts. Readback of a context that is BUSY returns whatever the store holds.
+    In a build without the reduction, ``T`` reads as the identity, and fields 4 and 5 read as the identity and 0. ``CTX_STATE`` is fetched the same way as field 15. A read of ``CTX_DATA`` or ``CTX_STATE`` completes once the word has been fetched, and ``RVALID`` follows its AR handshake by at most 64 cycles while detection loads contexts. The fetch uses ``CTX_ADDR`` as it stands in the cycle after the AR handshake, so a ``CTX_ADDR`` write accepted in the same cycle as the read already applies to it.
+
+    Readback of a context that is BUSY or FREE returns whatever the store holds, which for a context not written since reset is the memories' start contents. The owning slot of a FREE context is that of its last owner, or 0 if it has had none since the last reset or soft reset.
 
 Concurrent requests
 -------------------

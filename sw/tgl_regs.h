@@ -129,6 +129,15 @@
 #define TGL_CTX_FIELD_TREE        1u
 #define TGL_CTX_FIELD_LLR         2u
 #define TGL_CTX_FIELD_ROT         3u
+#define TGL_CTX_FIELD_TINV        4u
+#define TGL_CTX_FIELD_STATUS      5u
+#define TGL_CTX_FIELD_STATE       15u
+
+/* CTX_DATA, field 5 */
+#define TGL_CTX_STATUS_SWAPS_MASK 0xFFu
+#define TGL_CTX_STATUS_CAP        (1u << 8)
+#define TGL_CTX_STATUS_OVERFLOW   (1u << 9)
+#define TGL_CTX_STATUS_DEGENERATE (1u << 10)
 
 /* CTX_STATE */
 #define TGL_CTX_STATE_MASK        0x3u
