@@ -158,7 +158,7 @@ Context readback
     15     state                        0 holds the state in ``[1:0]`` and the owning slot in ``[24:16]``
     =====  ===========================  ================================================================
 
-    In a build without the reduction, ``T`` reads as the identity, and fields 4 and 5 read as the identity and 0. ``CTX_STATE`` is fetched the same way as field 15. A read of ``CTX_DATA`` or ``CTX_STATE`` completes once the word has been fetched, and ``RVALID`` follows its AR handshake by at most 64 cycles while detection loads contexts. The fetch uses ``CTX_ADDR`` as it stands in the cycle after the AR handshake, so a ``CTX_ADDR`` write accepted in the same cycle as the read already applies to it.
+    In a build without the reduction, ``T`` reads as the identity, and fields 4 and 5 read as the identity and 0. ``CTX_STATE`` is fetched the same way as field 15. A read of ``CTX_DATA`` or ``CTX_STATE`` completes once the word has been fetched, and ``RVALID`` follows its AR handshake by at most 64 cycles while detection loads contexts. The fetch uses ``CTX_ADDR`` as it stands at the read's AR handshake, which is the value that a read of ``CTX_ADDR`` accepted in that cycle returns. A ``CTX_ADDR`` write has taken effect by the cycle in which its write response becomes valid, so a host that waits for the response before the read always reads at the new address.
 
     Readback of a context that is BUSY or FREE returns whatever the store holds, which for a context not written since reset is the memories' start contents. The owning slot of a FREE context is that of its last owner, or 0 if it has had none since the last reset or soft reset.
 

@@ -432,7 +432,7 @@ module tgl_regs
   read_state_e        read_state;
   logic        [31:0] read_value;
   logic               read_fetches;
-  logic               fetch_state;
+  logic        [31:0] fetch_addr;  // CTX_ADDR at the AR handshake
   logic               read_known;
   logic        [31:0] status_value;
 
@@ -498,11 +498,17 @@ module tgl_regs
     end
   end
 
+  // The fetch keeps the address of its AR handshake, because a CTX_ADDR write that lands during the fetch
+  // would otherwise change the store's request before its ack.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_state <= 1'b0;
+      fetch_addr <= '0;
     end else if (read_state == READ_IDLE && s_axil_arvalid) begin
-      fetch_state <= ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_STATE);
+      if ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_STATE) begin
+        fetch_addr <= {ctx_addr[31:16], RB_FIELD_STATE, ctx_addr[11:0]};
+      end else begin
+        fetch_addr <= ctx_addr;
+      end
     end
   end
 
@@ -516,6 +522,6 @@ module tgl_regs
 
   // Field 15 of the readback address selects the state word of the context.
   assign rb.req  = (read_state == READ_FETCH);
-  assign rb.addr = fetch_state ? {ctx_addr[31:16], RB_FIELD_STATE, ctx_addr[11:0]} : ctx_addr;
+  assign rb.addr = fetch_addr;
 
 endmodule
