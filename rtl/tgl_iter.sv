@@ -304,8 +304,9 @@ module tgl_iter
   side_t                 out_side;
   logic                  side_valid;
   logic                  issue_erased;
+  logic                  rescore_ready;
 
-  assign issue = entry_valid && apr.rsp_valid && out_room;
+  assign issue = entry_valid && apr.rsp_valid && out_room && rescore_ready;
   assign apr.rsp_ready = issue;
   assign issue_erased = entry_head.refused || apr.rsp_missing;
 
@@ -359,6 +360,7 @@ module tgl_iter
       .rst_n        (rst_n),
       .dp_reset     (ctl.dp_reset),
       .in_valid     (issue),
+      .in_ready     (rescore_ready),
       .in_cand_valid(entry_head.cand_valid),
       .in_bits      (entry_head.bits),
       .in_delta     (entry_head.delta),

@@ -41,6 +41,7 @@ module tgl_iter_check
     input logic [$clog2(ENTRY_DEPTH+1)-1:0] entry_used,
     input logic [$clog2(ENTRY_DEPTH+1)-1:0] entry_count,
     input logic                             issue,
+    input logic                             rescore_ready,
     input logic                             done_valid,
     input logic [  $clog2(OUT_DEPTH+1)-1:0] out_used,
     input logic [  $clog2(OUT_DEPTH+1)-1:0] out_count
@@ -48,7 +49,7 @@ module tgl_iter_check
 
   localparam int TRACK = 32;  // rescore jobs handed over and not yet output
   localparam int TRACK_W = $clog2(TRACK);
-  localparam int RESCORE_LATENCY = 17;
+  localparam int RESCORE_LATENCY = 18;
 
   logic reset;
 
@@ -172,6 +173,24 @@ module tgl_iter_check
   assert property (@(posedge clk) disable iff (reset) done_valid |-> $past(issue, RESCORE_LATENCY))
   else $error("rescore pipeline output without an issue %0d cycles before", RESCORE_LATENCY);
 
+  // RESCORE PIPELINE
+  // Each RE takes two cycles of the arithmetic, so the pipeline is busy for exactly the cycle after an
+  // issue and its outputs are at least two cycles apart.
+  assert property (@(posedge clk) disable iff (reset) issue |-> rescore_ready)
+  else $error("RE issued while the rescore pipeline was busy");
+
+  assert property (@(posedge clk) disable iff (reset) issue |=> !rescore_ready)
+  else $error("rescore pipeline ready in the second cycle of an RE");
+
+  assert property (@(posedge clk) disable iff (reset) !rescore_ready |-> $past(issue))
+  else $error("rescore pipeline busy without an RE in its first cycle");
+
+  assert property (@(posedge clk) disable iff (reset) done_valid |=> !done_valid)
+  else $error("rescore pipeline outputs in consecutive cycles");
+
+  assert property (@(posedge clk) disable iff (reset) !$isunknown(rescore_ready))
+  else $error("rescore pipeline ready unknown");
+
   assert property (@(posedge clk) disable iff (reset) 32'(handed) <= TRACK)
   else $error("checker job list overflow");
 
@@ -224,6 +243,8 @@ module tgl_iter_check
   cover property (@(posedge clk) 32'(job_count) == RSC_JOBS);
   cover property (@(posedge clk) res_valid && res_sb.erasure && !res_sb.last_of_job);
   cover property (@(posedge clk) res_valid && res_sb.error && !res_sb.erasure);
+  cover property (@(posedge clk) issue ##2 issue);
+  cover property (@(posedge clk) apr_rsp_valid && !apr_rsp_ready && !rescore_ready);
 
 endmodule
 
@@ -264,6 +285,7 @@ bind tgl_iter tgl_iter_check #(
     .entry_used    (entry_used),
     .entry_count   (entry_count),
     .issue         (issue),
+    .rescore_ready (rescore_ready),
     .done_valid    (done_valid),
     .out_used      (out_used),
     .out_count     (out_count)

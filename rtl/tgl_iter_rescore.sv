@@ -1,4 +1,4 @@
-// Extrinsic list LLRs of one window entry and its a priori LLRs, fully pipelined.
+// Extrinsic list LLRs of one window entry and its a priori LLRs, one entry every two cycles.
 module tgl_iter_rescore
   import tgl_pkg::*;
 (
@@ -6,6 +6,7 @@ module tgl_iter_rescore
     input logic rst_n,
     input logic dp_reset,
     input logic in_valid,
+    output logic in_ready,
     input logic [MAX_K-1:0] in_cand_valid,
     input logic [MAX_K-1:0][LABEL_W-1:0] in_bits,
     input logic [MAX_K-1:0][DELTA_W-1:0] in_delta,
@@ -34,6 +35,8 @@ module tgl_iter_rescore
   localparam int HALF_W = DIFF_W - HALF_SHIFT;  // difference in units of 2^21
   localparam int LLR_WIDE_W = ROUNDED_W + 1;
   localparam int INDEX_W = $clog2(MAX_K);
+  localparam int HALF_K = MAX_K / 2;  // candidates per cycle
+  localparam int HALF_INDEX_W = INDEX_W - 1;
   localparam int KEY_W = 1 + SCORE_W + INDEX_W;
 
   typedef logic signed [APR_W-1:0] apr_t;
@@ -69,13 +72,23 @@ module tgl_iter_rescore
   assign reset = !rst_n || dp_reset;
 
   // STAGE 1: A PRIORI IN SORTED ORDER
+  // An RE stays here for two cycles. Candidates 0 to 3 go down the arithmetic stages in the first and
+  // candidates 4 to 7 in the second, in which the next RE can already be taken.
   logic   [ MAX_LAYERS-1:0][        7:0][APR_W-1:0] nr_apr;
   logic   [ MAX_LAYERS-1:0][        7:0][APR_W-1:0] sorted_apr;
+  logic                                             s1_first;
+  logic                                             s1_second;
   logic                                             s1_valid;
   carry_t                                           s1_carry;
-  logic   [      MAX_K-1:0]                         s1_cand_valid;
-  logic   [      MAX_K-1:0][DELTA_W-1:0]            s1_delta;
+  logic   [     HALF_K-1:0]                         s1_cand_valid;  // half in the arithmetic
+  logic   [     HALF_K-1:0][DELTA_W-1:0]            s1_delta;
+  logic   [     HALF_K-1:0]                         s1_upper_cand_valid;  // candidates 4 to 7
+  logic   [     HALF_K-1:0][DELTA_W-1:0]            s1_upper_delta;
   logic   [LLR_SCALE_W-1:0]                         s1_scale;
+  logic   [     HALF_K-1:0][LABEL_W-1:0]            half_bits;
+
+  assign in_ready = !s1_first;
+  assign s1_valid = s1_first || s1_second;
 
   always_comb begin
     nr_apr = '0;
@@ -98,32 +111,62 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    if (reset) s1_valid <= 1'b0;
-    else s1_valid <= in_valid;
+    if (reset) s1_first <= 1'b0;
+    else s1_first <= in_valid && in_ready;
   end
 
   always_ff @(posedge clk) begin
-    s1_carry <= '{
-        apr: sorted_apr,
-        bits: in_bits,
-        layers: in_layers,
-        modulation: in_modulation,
-        erased: in_erased
-    };
-    s1_cand_valid <= in_cand_valid;
-    s1_delta <= in_delta;
-    s1_scale <= in_scale;
+    if (reset) s1_second <= 1'b0;
+    else s1_second <= s1_first;
+  end
+
+  // The registers load on in_ready rather than on an accepted RE, which keeps the input valid off
+  // their enables. Whatever they take without one is never marked valid.
+  always_ff @(posedge clk) begin
+    if (in_ready) begin
+      s1_carry <= '{
+          apr: sorted_apr,
+          bits: in_bits,
+          layers: in_layers,
+          modulation: in_modulation,
+          erased: in_erased
+      };
+      s1_upper_cand_valid <= in_cand_valid[MAX_K-1:HALF_K];
+      s1_upper_delta <= in_delta[MAX_K-1:HALF_K];
+      s1_scale <= in_scale;
+    end
+  end
+
+  // The upper half is moved into the registers of the arithmetic rather than selected after them,
+  // to keep a multiplexer off the multiplier inputs.
+  always_ff @(posedge clk) begin
+    if (in_ready) begin
+      s1_cand_valid <= in_cand_valid[HALF_K-1:0];
+      s1_delta <= in_delta[HALF_K-1:0];
+    end else begin
+      s1_cand_valid <= s1_upper_cand_valid;
+      s1_delta <= s1_upper_delta;
+    end
+  end
+
+  always_comb begin
+    for (int cand = 0; cand < HALF_K; cand++) begin
+      half_bits[cand] = s1_carry.bits[{s1_second, HALF_INDEX_W'(cand)}];
+    end
   end
 
   // STAGE 2: PARTIAL PRODUCTS OF P, FIRST TWO LEVELS OF THE A PRIORI SUMS
   // Y_c is the sum of every a priori value less twice the sum over the bits that are 1, so each
-  // candidate needs one masked sum and the RE needs one plain sum.
-  logic        [ MAX_K-1:0][3:0][31:0] s2_partial;
-  logic signed [ONES_W-1:0]            s2_ones       [MAX_K] [16];
-  logic signed [ONES_W-1:0]            s2_total      [   16];
+  // candidate needs one masked sum and the RE needs one plain sum. The sideband moves on second
+  // halves only, so each of its registers serves two stages. REs are at least two cycles apart, so
+  // none is overwritten early.
+  logic        [HALF_K-1:0][3:0][31:0] s2_partial;
+  logic signed [ONES_W-1:0]            s2_ones        [HALF_K] [16];
+  logic signed [ONES_W-1:0]            s2_total       [    16];
   logic                                s2_valid;
+  logic                                s2_second;
+  logic        [HALF_K-1:0]            s2_cand_valid;
   carry_t                              s2_carry;
-  logic        [ MAX_K-1:0]            s2_cand_valid;
 
   always_ff @(posedge clk) begin
     if (reset) s2_valid <= 1'b0;
@@ -131,9 +174,10 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s2_carry <= s1_carry;
+    s2_second <= s1_second;
     s2_cand_valid <= s1_cand_valid;
-    for (int cand = 0; cand < MAX_K; cand++) begin
+    if (s1_second) s2_carry <= s1_carry;
+    for (int cand = 0; cand < HALF_K; cand++) begin
       s2_partial[cand][0] <= 32'(s1_delta[cand][15:0]) * 32'(s1_scale[15:0]);
       s2_partial[cand][1] <= 32'(s1_delta[cand][15:0]) * 32'(s1_scale[31:16]);
       s2_partial[cand][2] <= 32'(s1_delta[cand][23:16]) * 32'(s1_scale[15:0]);
@@ -146,11 +190,11 @@ module tgl_iter_rescore
         total += ONES_W'(apr_t'(s1_carry.apr[(4*group+member)/8][(4*group+member)%8]));
       end
       s2_total[group] <= total;
-      for (int cand = 0; cand < MAX_K; cand++) begin
+      for (int cand = 0; cand < HALF_K; cand++) begin
         logic signed [ONES_W-1:0] ones;
         ones = '0;
         for (int member = 0; member < 4; member++) begin
-          if (s1_carry.bits[cand][4*group+member]) begin
+          if (half_bits[cand][4*group+member]) begin
             ones += ONES_W'(apr_t'(s1_carry.apr[(4*group+member)/8][(4*group+member)%8]));
           end
         end
@@ -160,13 +204,13 @@ module tgl_iter_rescore
   end
 
   // STAGE 3: HALF PRODUCTS, NEXT TWO LEVELS
-  logic        [PRODUCT_W-1:0] s3_low        [MAX_K];
-  logic        [PRODUCT_W-1:0] s3_high       [MAX_K];
-  logic signed [   ONES_W-1:0] s3_ones       [MAX_K] [4];
-  logic signed [   ONES_W-1:0] s3_total      [    4];
+  logic        [PRODUCT_W-1:0] s3_low         [HALF_K];
+  logic        [PRODUCT_W-1:0] s3_high        [HALF_K];
+  logic signed [   ONES_W-1:0] s3_ones        [HALF_K] [4];
+  logic signed [   ONES_W-1:0] s3_total       [     4];
   logic                        s3_valid;
-  carry_t                      s3_carry;
-  logic        [    MAX_K-1:0] s3_cand_valid;
+  logic                        s3_second;
+  logic        [   HALF_K-1:0] s3_cand_valid;
 
   always_ff @(posedge clk) begin
     if (reset) s3_valid <= 1'b0;
@@ -174,16 +218,16 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s3_carry <= s2_carry;
+    s3_second <= s2_second;
     s3_cand_valid <= s2_cand_valid;
-    for (int cand = 0; cand < MAX_K; cand++) begin
+    for (int cand = 0; cand < HALF_K; cand++) begin
       s3_low[cand]  <= PRODUCT_W'(s2_partial[cand][0]) + (PRODUCT_W'(s2_partial[cand][1]) << 16);
       s3_high[cand] <= PRODUCT_W'(s2_partial[cand][2]) + (PRODUCT_W'(s2_partial[cand][3]) << 16);
     end
     for (int group = 0; group < 4; group++) begin
       s3_total[group] <= s2_total[4*group] + s2_total[4*group+1] + s2_total[4*group+2]
           + s2_total[4*group+3];
-      for (int cand = 0; cand < MAX_K; cand++) begin
+      for (int cand = 0; cand < HALF_K; cand++) begin
         s3_ones[cand][group] <= s2_ones[cand][4*group] + s2_ones[cand][4*group+1]
             + s2_ones[cand][4*group+2] + s2_ones[cand][4*group+3];
       end
@@ -191,12 +235,13 @@ module tgl_iter_rescore
   end
 
   // STAGE 4: FULL PRODUCT, LAST TWO LEVELS
-  logic        [PRODUCT_W-1:0] s4_product    [MAX_K];
-  logic signed [   ONES_W-1:0] s4_ones       [MAX_K];
+  logic        [PRODUCT_W-1:0] s4_product     [HALF_K];
+  logic signed [   ONES_W-1:0] s4_ones        [HALF_K];
   logic signed [   ONES_W-1:0] s4_total;
   logic                        s4_valid;
+  logic                        s4_second;
+  logic        [   HALF_K-1:0] s4_cand_valid;
   carry_t                      s4_carry;
-  logic        [    MAX_K-1:0] s4_cand_valid;
 
   always_ff @(posedge clk) begin
     if (reset) s4_valid <= 1'b0;
@@ -204,21 +249,22 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s4_carry <= s3_carry;
+    s4_second <= s3_second;
     s4_cand_valid <= s3_cand_valid;
+    if (s3_valid && s3_second) s4_carry <= s2_carry;
     s4_total <= s3_total[0] + s3_total[1] + s3_total[2] + s3_total[3];
-    for (int cand = 0; cand < MAX_K; cand++) begin
+    for (int cand = 0; cand < HALF_K; cand++) begin
       s4_product[cand] <= s3_low[cand] + (s3_high[cand] << 16);
       s4_ones[cand] <= s3_ones[cand][0] + s3_ones[cand][1] + s3_ones[cand][2] + s3_ones[cand][3];
     end
   end
 
   // STAGE 5: CUT OF P, Y
-  logic        [  P_W-1:0] s5_penalty    [MAX_K];
-  logic signed [  Y_W-1:0] s5_y          [MAX_K];
-  logic                    s5_valid;
-  carry_t                  s5_carry;
-  logic        [MAX_K-1:0] s5_cand_valid;
+  logic        [   P_W-1:0] s5_penalty     [HALF_K];
+  logic signed [   Y_W-1:0] s5_y           [HALF_K];
+  logic                     s5_valid;
+  logic                     s5_second;
+  logic        [HALF_K-1:0] s5_cand_valid;
 
   always_ff @(posedge clk) begin
     if (reset) s5_valid <= 1'b0;
@@ -226,9 +272,9 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s5_carry <= s4_carry;
+    s5_second <= s4_second;
     s5_cand_valid <= s4_cand_valid;
-    for (int cand = 0; cand < MAX_K; cand++) begin
+    for (int cand = 0; cand < HALF_K; cand++) begin
       s5_y[cand] <= Y_W'(s4_total) - (Y_W'(s4_ones[cand]) <<< 1);
       if (s4_product[cand][PRODUCT_W-1:P_CAP_BIT] != '0) begin
         s5_penalty[cand] <= P_W'(1) << P_CAP_BIT;
@@ -241,25 +287,32 @@ module tgl_iter_rescore
   // STAGE 6: SCORES AS SORT KEYS
   // The score of candidate c for bit i is H_c - 2^21 s_ci A_i with H_c = 2^21 Y_c - P_c. The a
   // priori term is the same for every candidate of a bit class, so the class maxima are those of
-  // H_c, and the bit's own term is taken off after the difference.
-  logic   [KEY_W-1:0] s6_key   [MAX_K];
-  logic               s6_valid;
-  carry_t             s6_carry;
+  // H_c, and the bit's own term is taken off after the difference. The keys of the first half wait
+  // here for the second, and the stage is valid once both are in.
+  logic [1:0][HALF_K-1:0][KEY_W-1:0] s6_key;  // [half][candidate]
+  logic                              s6_valid;
+  carry_t                            s6_carry;
 
   always_ff @(posedge clk) begin
     if (reset) s6_valid <= 1'b0;
-    else s6_valid <= s5_valid;
+    else s6_valid <= s5_valid && s5_second;
   end
 
   always_ff @(posedge clk) begin
-    s6_carry <= s5_carry;
-    for (int cand = 0; cand < MAX_K; cand++) begin
-      logic signed [SCORE_W-1:0] neg_score;
-      neg_score = SCORE_W'(s5_penalty[cand]) - (SCORE_W'(s5_y[cand]) <<< SCORE_SHIFT);
-      // Ascending keys put the largest score first and the invalid candidates last.
-      s6_key[cand] <= {
-        !s5_cand_valid[cand], !neg_score[SCORE_W-1], neg_score[SCORE_W-2:0], INDEX_W'(cand)
-      };
+    if (s5_valid && s5_second) s6_carry <= s4_carry;
+    if (s5_valid) begin
+      for (int cand = 0; cand < HALF_K; cand++) begin
+        logic signed [SCORE_W-1:0] neg_score;
+        neg_score = SCORE_W'(s5_penalty[cand]) - (SCORE_W'(s5_y[cand]) <<< SCORE_SHIFT);
+        // Ascending keys put the largest score first and the invalid candidates last.
+        s6_key[s5_second][cand] <= {
+          !s5_cand_valid[cand],
+          !neg_score[SCORE_W-1],
+          neg_score[SCORE_W-2:0],
+          s5_second,
+          HALF_INDEX_W'(cand)
+        };
+      end
     end
   end
 
@@ -269,9 +322,7 @@ module tgl_iter_rescore
   logic   [MAX_K-1:0][KEY_W-1:0] sort_in;
   carry_t                        sort_carry;
 
-  always_comb begin
-    for (int cand = 0; cand < MAX_K; cand++) sort_in[cand] = s6_key[cand];
-  end
+  assign sort_in = s6_key;
 
   tgl_sort8 #(
       .KEY_W(KEY_W),
