@@ -209,7 +209,11 @@ Iterative pass
 
 The RE side of ingress walks the job table in order. At a rescore job it hands the descriptor to ``tgl_iter`` and moves on at once, because a rescore job has no REs on s_re. The window reader starts a rescore job once the store REs admitted before the hand-over have all been written, and the RE side holds a store job, taking none of its beats, while an earlier rescore job that overlaps its window range is still reading. ``tgl_ingress_apr`` frames s_apr by the rescore job's layer count and modulation and recovers at every TLAST.
 
-Rescoring is a 17-stage pipeline. Each candidate gets one score, ``2^21 Y - P``, and the eight candidates are sorted once, so the best candidate of each bit value is read from the sorted order. The bit's own a priori term is taken off after rounding, which is exact because ``rnd(x - 2^22 A, 22) = rnd(x, 22) - A``. The pipeline could take one RE per cycle. Two s_apr beats per RE at 8 layers and 64-QAM limit it to one RE every two cycles.
+Rescoring takes one RE every two cycles, the rate at which s_apr and m_llr carry REs of 8 layers and 64-QAM (two beats each). Each candidate gets one score, ``2^21 Y - P``, and the eight candidates are sorted once, so the best candidate of each bit value is read from the sorted order. The bit's own a priori term is taken off after rounding, which is exact because ``rnd(x - 2^22 A, 22) = rnd(x, 22) - A``.
+
+The products and the a priori sums are folded over the candidates. An RE stays in the input stage for two cycles, and candidates 0 to 3 enter the arithmetic in the first cycle and candidates 4 to 7 in the second. The arithmetic is therefore built for four candidates, with 16 multipliers for ``D_c * SC`` (four partial products per candidate) and four masked a priori sums, and the plain sum of the RE's a priori values is formed in both cycles. The keys of the first four candidates wait in the key stage for the other four, and from the sort on the pipeline handles all eight candidates of an RE at once.
+
+The pipeline's ready is low in the cycle after each RE it takes, and the issue in ``tgl_iter`` waits for it. The input registers load whenever ready is high, so the input valid drives no enable, and the upper half's metric differences move into the multiplier's input registers for the second cycle, which keeps a multiplexer off the multipliers. The RE's labels and a priori values move on second halves only, so each of their registers serves two stages. An RE's result leaves 18 cycles after its issue, and results are at least two cycles apart.
 
 Egress takes detection results from its result buffer and rescored results from a queue in ``tgl_iter``, and serves whichever holds the next job's slot. Rescored REs return no credit, since they never took one.
 

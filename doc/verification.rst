@@ -23,6 +23,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 * reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``);
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``);
 * resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
+* iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits (``rtl/*_check.sv``).
 
 A cycle watchdog ends a test that makes no progress.
@@ -173,6 +174,7 @@ Cover points
 * Job parameters: layers 1 to 8, each modulation, K 1 to 8, and port counts in three ranges (a covergroup of the testbench).
 * m_llr held for 10 cycles, a two-beat RE, and a closing beat after a soft reset (port checker).
 * Erasures, RE errors without erasure, and a trigger in the cycle a run starts (ingress checker).
+* Rescored REs issued two cycles apart, and an a priori response held while the rescore pipeline works on the second half of an RE (iterative pass checker).
 * RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
 
 Not covered
