@@ -161,8 +161,8 @@ module tgl_iter_rescore
   // halves only, so each of its registers serves two stages. REs are at least two cycles apart, so
   // none is overwritten early.
   logic        [HALF_K-1:0][3:0][31:0] s2_partial;
-  logic signed [ONES_W-1:0]            s2_ones        [HALF_K] [16];
-  logic signed [ONES_W-1:0]            s2_total       [    16];
+  logic signed [ONES_W-1:0]            s2_ones       [HALF_K] [16];
+  logic signed [ONES_W-1:0]            s2_total      [    16];
   logic                                s2_valid;
   logic                                s2_second;
   logic        [HALF_K-1:0]            s2_cand_valid;
@@ -204,10 +204,10 @@ module tgl_iter_rescore
   end
 
   // STAGE 3: HALF PRODUCTS, NEXT TWO LEVELS
-  logic        [PRODUCT_W-1:0] s3_low         [HALF_K];
-  logic        [PRODUCT_W-1:0] s3_high        [HALF_K];
-  logic signed [   ONES_W-1:0] s3_ones        [HALF_K] [4];
-  logic signed [   ONES_W-1:0] s3_total       [     4];
+  logic        [PRODUCT_W-1:0] s3_low        [HALF_K];
+  logic        [PRODUCT_W-1:0] s3_high       [HALF_K];
+  logic signed [   ONES_W-1:0] s3_ones       [HALF_K] [4];
+  logic signed [   ONES_W-1:0] s3_total      [     4];
   logic                        s3_valid;
   logic                        s3_second;
   logic        [   HALF_K-1:0] s3_cand_valid;
@@ -235,8 +235,8 @@ module tgl_iter_rescore
   end
 
   // STAGE 4: FULL PRODUCT, LAST TWO LEVELS
-  logic        [PRODUCT_W-1:0] s4_product     [HALF_K];
-  logic signed [   ONES_W-1:0] s4_ones        [HALF_K];
+  logic        [PRODUCT_W-1:0] s4_product    [HALF_K];
+  logic signed [   ONES_W-1:0] s4_ones       [HALF_K];
   logic signed [   ONES_W-1:0] s4_total;
   logic                        s4_valid;
   logic                        s4_second;
@@ -260,8 +260,8 @@ module tgl_iter_rescore
   end
 
   // STAGE 5: CUT OF P, Y
-  logic        [   P_W-1:0] s5_penalty     [HALF_K];
-  logic signed [   Y_W-1:0] s5_y           [HALF_K];
+  logic        [   P_W-1:0] s5_penalty    [HALF_K];
+  logic signed [   Y_W-1:0] s5_y          [HALF_K];
   logic                     s5_valid;
   logic                     s5_second;
   logic        [HALF_K-1:0] s5_cand_valid;
@@ -289,9 +289,9 @@ module tgl_iter_rescore
   // priori term is the same for every candidate of a bit class, so the class maxima are those of
   // H_c, and the bit's own term is taken off after the difference. The keys of the first half wait
   // here for the second, and the stage is valid once both are in.
-  logic [1:0][HALF_K-1:0][KEY_W-1:0] s6_key;  // [half][candidate]
-  logic                              s6_valid;
-  carry_t                            s6_carry;
+  logic   [1:0][HALF_K-1:0][KEY_W-1:0] s6_key;  // [half][candidate]
+  logic                                s6_valid;
+  carry_t                              s6_carry;
 
   always_ff @(posedge clk) begin
     if (reset) s6_valid <= 1'b0;
