@@ -213,7 +213,7 @@ Rescoring takes one RE every two cycles, the rate at which s_apr and m_llr carry
 
 The products and the a priori sums are folded over the candidates. An RE stays in the input stage for two cycles, and candidates 0 to 3 enter the arithmetic in the first cycle and candidates 4 to 7 in the second. The arithmetic is therefore built for four candidates, with 16 multipliers for ``D_c * SC`` (four partial products per candidate) and four masked a priori sums, and the plain sum of the RE's a priori values is formed in both cycles. The keys of the first four candidates wait in the key stage for the other four, and from the sort on the pipeline handles all eight candidates of an RE at once.
 
-The pipeline's ready is low in the cycle after each RE it takes, and the issue in ``tgl_iter`` waits for it. The input registers load whenever ready is high, so the input valid drives no enable, and the upper half's metric differences move into the multiplier's input registers for the second cycle, which keeps a multiplexer off the multipliers. The RE's labels and a priori values move on second halves only, so each of their registers serves two stages. An RE's result leaves 18 cycles after its issue, and results are at least two cycles apart.
+The pipeline's ready is low in the cycle after each RE it takes, and the issue in ``tgl_iter`` waits for it. The input registers load whenever ready is high, so the input valid drives no enable, and the upper half's metric differences move into the multiplier's input registers for the second cycle, which keeps a multiplexer off the multipliers. The RE's labels and a priori values move on second halves only, so each of their registers serves two stages. They also wait beside the sort in registers that move on every second level, rather than in the sort's tag registers, and after the sort the a priori values skip one register. An RE's result leaves 18 cycles after its issue, and results are at least two cycles apart.
 
 Egress takes detection results from its result buffer and rescored results from a queue in ``tgl_iter``, and serves whichever holds the next job's slot. Rescored REs return no credit, since they never took one.
 

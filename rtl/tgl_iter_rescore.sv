@@ -38,6 +38,7 @@ module tgl_iter_rescore
   localparam int HALF_K = MAX_K / 2;  // candidates per cycle
   localparam int HALF_INDEX_W = INDEX_W - 1;
   localparam int KEY_W = 1 + SCORE_W + INDEX_W;
+  localparam int SORT_LEVELS = 6;  // levels of tgl_sort8, which the sideband beside it follows
 
   typedef logic signed [APR_W-1:0] apr_t;
 
@@ -64,8 +65,6 @@ module tgl_iter_rescore
     mod_e               modulation;
     logic               erased;
   } shape_t;
-
-  localparam int CARRY_W = $bits(carry_t);
 
   logic reset;
 
@@ -317,26 +316,43 @@ module tgl_iter_rescore
   end
 
   // STAGES 7 TO 12: SORT
-  logic                          sort_valid;
-  logic   [MAX_K-1:0][KEY_W-1:0] sort_key;
-  logic   [MAX_K-1:0][KEY_W-1:0] sort_in;
-  carry_t                        sort_carry;
+  // The sideband waits beside the sort in registers that move on every second level, like those of
+  // the arithmetic stages, instead of riding in the tag registers of all six levels.
+  logic                                sort_valid;
+  logic   [      MAX_K-1:0][KEY_W-1:0] sort_key;
+  logic   [      MAX_K-1:0][KEY_W-1:0] sort_in;
+  logic   [SORT_LEVELS-2:0]            sort_level_valid;  // RE at levels 1 to 5 of the sort
+  carry_t                              s8_carry;
+  carry_t                              s10_carry;
+  carry_t                              sort_carry;
+  logic                                unused_sort_tag;
 
   assign sort_in = s6_key;
 
   tgl_sort8 #(
       .KEY_W(KEY_W),
-      .TAG_W(CARRY_W)
+      .TAG_W(1)
   ) u_sort (
       .clk      (clk),
       .rst_n    (!reset),
       .in_valid (s6_valid),
-      .in_tag   (s6_carry),
+      .in_tag   (1'b0),
       .in_key   (sort_in),
       .out_valid(sort_valid),
-      .out_tag  (sort_carry),
+      .out_tag  (unused_sort_tag),
       .out_key  (sort_key)
   );
+
+  always_ff @(posedge clk) begin
+    if (reset) sort_level_valid <= '0;
+    else sort_level_valid <= {sort_level_valid[SORT_LEVELS-3:0], s6_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    if (sort_level_valid[0]) s8_carry <= s6_carry;
+    if (sort_level_valid[2]) s10_carry <= s8_carry;
+    if (sort_level_valid[4]) sort_carry <= s10_carry;
+  end
 
   // STAGE 13: LABELS IN SCORE ORDER
   logic                                 s12_valid;
@@ -351,12 +367,14 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s12_carry <= '{
-        apr: sort_carry.apr,
-        layers: sort_carry.layers,
-        modulation: sort_carry.modulation,
-        erased: sort_carry.erased
-    };
+    if (sort_valid) begin
+      s12_carry <= '{
+          apr: sort_carry.apr,
+          layers: sort_carry.layers,
+          modulation: sort_carry.modulation,
+          erased: sort_carry.erased
+      };
+    end
     for (int rank = 0; rank < MAX_K; rank++) begin
       logic [INDEX_W-1:0] cand;
       cand = sort_key[rank][INDEX_W-1:0];
@@ -371,13 +389,12 @@ module tgl_iter_rescore
   // STAGE 14: BEST CANDIDATE OF EACH BIT CLASS
   // Only the rank of each class's best candidate is registered, and its score is looked up from
   // the eight sorted scores in the next stage, to avoid registering 128 copies of 43-bit scores.
-  logic                                 s13_valid;
-  late_carry_t                          s13_carry;
-  logic        [MAX_K-1:0][SCORE_W-1:0] s13_neg_score;
-  logic        [ BITS-1:0]              s13_has0;
-  logic        [ BITS-1:0]              s13_has1;
-  logic        [ BITS-1:0][INDEX_W-1:0] s13_rank0;
-  logic        [ BITS-1:0][INDEX_W-1:0] s13_rank1;
+  logic                          s13_valid;
+  logic [MAX_K-1:0][SCORE_W-1:0] s13_neg_score;
+  logic [ BITS-1:0]              s13_has0;
+  logic [ BITS-1:0]              s13_has1;
+  logic [ BITS-1:0][INDEX_W-1:0] s13_rank0;
+  logic [ BITS-1:0][INDEX_W-1:0] s13_rank1;
 
   always_ff @(posedge clk) begin
     if (reset) s13_valid <= 1'b0;
@@ -385,7 +402,6 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s13_carry <= s12_carry;
     s13_neg_score <= s12_neg_score;
     for (int bit_index = 0; bit_index < BITS; bit_index++) begin
       logic [  MAX_K-1:0] zero_mask;
@@ -409,7 +425,8 @@ module tgl_iter_rescore
 
   // STAGE 15: CLASS DIFFERENCE
   // Bits of the difference below 2^21 cannot move the rounding at 2^22, so they are not registered.
-  // The difference of a bit without both classes is never used.
+  // The difference of a bit without both classes is never used. The a priori values come straight
+  // from stage 13, whose register holds them for two cycles.
   logic                               s14_valid;
   late_carry_t                        s14_carry;
   logic        [BITS-1:0]             s14_has0;
@@ -422,9 +439,9 @@ module tgl_iter_rescore
   end
 
   always_ff @(posedge clk) begin
-    s14_carry <= s13_carry;
-    s14_has0  <= s13_has0;
-    s14_has1  <= s13_has1;
+    if (s13_valid) s14_carry <= s12_carry;
+    s14_has0 <= s13_has0;
+    s14_has1 <= s13_has1;
     for (int bit_index = 0; bit_index < BITS; bit_index++) begin
       logic signed [DIFF_W-1:0] diff;
       diff = DIFF_W'($signed(s13_neg_score[s13_rank1[bit_index]])) -
