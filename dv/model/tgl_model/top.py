@@ -12,6 +12,7 @@ from .context import bounds
 from .detector import detect_stacked, prepare_batch, stack_contexts, to_nr_order
 from .llr import candidate_bits
 from .pack import complex_word, hex_word, pack_words
+from .readback import Plan as ReadbackPlan
 
 # REGISTER MAP
 ADDR = {"ID": 0x000, "BUILD": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "ERROR": 0x010, "EVENT": 0x014,
@@ -36,7 +37,7 @@ JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modu
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
              "decoder", "reach"}
 PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
-              "early_streams"}
+              "early_streams", "readback"}
 STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
 SHADOW_RESET = {"JOB_PRB": 0, "JOB_CFG": 0, "JOB_LLL": 16, "JOB_WIN": 0, "JOB_TAG": 0}
 
@@ -266,7 +267,7 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True):
                      "overflow": sum(item["overflow"] for item in status),
                      "degenerate": sum(item["degenerate"] for item in status)}}
     return {"llr": nr_order, "flags": flags, "job_error": job_error, "errors": errors,
-            "matrices": job["prb_count"], "res": res, "stats": stats, "entries": entries}
+            "matrices": job["prb_count"], "res": res, "stats": stats, "entries": entries, "contexts": contexts}
 
 
 def _no_opposite(valid, z, layers, modulation, t=None):
@@ -348,6 +349,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         mode = "C" if cut else "E"
 
         prepared = None
+        readback_jobs = {}
         # The job registers survive a soft reset, so the first job after one writes only those that differ and
         # its push can go out in the first cycle after the restart.
         only_changes = start == "soft_reset" and phase.get("early_streams")
@@ -365,6 +367,10 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                 summary["jobs"].append({"tag": job["tag"], "rejected": "DESC_INVALID"})
                 continue
             totals["accepted"] += 1
+            if phase.get("readback"):
+                host.append("SLOT {}".format(job["tag"]))
+                readback_jobs[job["tag"]] = {"job": job, "s_ch_before": _phase_beats(s_ch, phase_index),
+                                             "s_re_before": _phase_beats(s_re, phase_index)}
             decoder.mark_job_start(phase_index, job["tag"], sum(1 for line in s_re.lines
                                                                 if line.startswith("{} ".format(phase_index))))
             if job["pass"] == 2:
@@ -372,6 +378,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             else:
                 result = run_job(rng, job, phase_index, s_ch, s_re, lr)
                 prepared = job
+            if job["tag"] in readback_jobs:
+                readback_jobs[job["tag"]]["contexts"] = result.get("contexts", [])
             if job["pass"] == 1:
                 iter_pass.store_job(window, job, result, phase_index, totals["accepted"])
             for line in output_beats(result, job["tag"]):
@@ -400,6 +408,9 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                                     "lll": stats["lll"]})
 
         host.append("PHASE {}".format(phase_index))
+        readback = ReadbackPlan(readback_jobs, lr)
+        if phase.get("readback"):
+            host.extend(readback.lines(phase["readback"]))
         if cut:
             # Entries written before the cut are not known until a reset clears them.
             window.forget()
@@ -424,6 +435,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         host_read(host, "STATUS", 0x4, 0x03FF007F)
         if totals["accepted"]:
             host_read(host, "EVENT", 1, 1)
+        if phase.get("readback"):
+            host.extend(readback.free_lines())
 
     if case.get("reach"):
         summary["reach"] = check_reach(case["reach"], summary["jobs"], lr)
@@ -442,6 +455,11 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     return summary
 
 
+def _phase_beats(stream, phase_index):
+    prefix = "{} ".format(phase_index)
+    return sum(1 for line in stream.lines if line.startswith(prefix))
+
+
 def check_phases(phases):
     """Reset options of the phases: the phase that a reset cuts names what it waits for, and the next one how
     it starts."""
@@ -457,6 +475,8 @@ def check_phases(phases):
             raise ValueError("phase {} presents its beats early but follows no reset".format(index))
         if phase.get("stall_inputs") and following != "soft_reset":
             raise ValueError("phase {} stalls its inputs but no soft reset follows".format(index))
+        if phase.get("readback") and (phase.get("end") or phase.get("early_streams")):
+            raise ValueError("phase {} reads contexts back, so it must run to the end without a reset".format(index))
         if phase.get("cut_in_prep") and not any(job.get("pass", 0) != 2 for job in phase["jobs"]):
             raise ValueError("phase {} waits for a preparation but has no job with matrices".format(index))
         for name in phase.get("stall_inputs", []):

@@ -1,0 +1,184 @@
+import numpy as np
+
+from .constants import MAX_LEVELS
+
+# CTX_ADDR
+FIELD_Q, FIELD_TREE, FIELD_LLR, FIELD_ROT, FIELD_TINV, FIELD_STATUS = 0, 1, 2, 3, 4, 5
+FIELD_WORDS = {FIELD_Q: 256, FIELD_TREE: 256, FIELD_LLR: 80, FIELD_ROT: 32, FIELD_TINV: 64, FIELD_STATUS: 1}
+STATES = {"FREE": 0, "BUSY": 1, "READY": 2}
+FULL = 0xFFFFFFFF
+NO_TAG = 0xFFFFFFFF
+STREAM_NAMES = {"s_ch": "CH", "s_re": "RE"}
+
+
+def ctx_addr(bank, prb, field=0, word=0):
+    return (int(prb) & 0x1FF) | ((int(bank) & 1) << 9) | ((int(field) & 0xF) << 12) | ((int(word) & 0xFFF) << 16)
+
+
+def _half(value):
+    return int(value) & 0xFFFF
+
+
+def _byte(value):
+    return int(value) & 0xFF
+
+
+def _matrix_bytes(matrix):
+    """Word 4i + b holds entries 4b to 4b+3 of row i, one byte each."""
+    words = []
+    for i in range(MAX_LEVELS):
+        for b in range(4):
+            words.append(sum(_byte(matrix[i][4 * b + m]) << (8 * m) for m in range(4)))
+    return words
+
+
+# FIELDS
+
+def q_words(q):
+    return [_half(q[r][2 * k]) | (_half(q[r][2 * k + 1]) << 16) for r in range(MAX_LEVELS) for k in range(16)]
+
+
+def tree_words(nr, r2, zmin, zmax):
+    words = []
+    for level in range(MAX_LEVELS):
+        words += [_half(nr[i][level]) if i < level else 0 for i in range(15)]
+        words.append(_half(r2[level]) | (_byte(zmin[level]) << 16) | (_byte(zmax[level]) << 24))
+    return words
+
+
+def llr_words(sigma2, inv_s2, t):
+    """Words 0 to 79 of the LLR field. Word 0, the permutation, is left 0 here and masked by the caller."""
+    return [0, _half(sigma2), int(inv_s2) & 0xFFFFFF] + [0] * 13 + _matrix_bytes(t)
+
+
+def rot_words(d, recips):
+    return [_half(v) for v in d] + [int(v) & 0xFFFFFF for v in recips]
+
+
+def status_word(reduced):
+    return (_byte(reduced["swaps"]) | (int(bool(reduced["cap_reached"])) << 8)
+            | (int(bool(reduced["overflow"])) << 9) | (int(bool(reduced["degenerate"])) << 10))
+
+
+def state_word(state, slot):
+    return (int(state) & 3) | ((int(slot) & 0x1FF) << 16)
+
+
+# IMAGE
+
+def image(ctx, lr=True):
+    """Expected readback of a prepared context as (field, word, value, mask), fields 0 to 5.
+
+    Without the reduction T and T^-1 read as the identity and the status as 0, whatever the context holds.
+    The permutation word has no packing in the interface note, so it is read with mask 0.
+    """
+    reduced = ctx["reduced"]
+    eye = np.eye(MAX_LEVELS, dtype=np.int64)
+    t = reduced["t"] if lr else eye
+    tinv = reduced["tinv"] if lr else eye
+    fields = {FIELD_Q: q_words(reduced["q"]),
+              FIELD_TREE: tree_words(ctx["nr"], ctx["r2"], ctx["zmin"], ctx["zmax"]),
+              FIELD_LLR: llr_words(ctx["sigma2"], ctx["inv_s2"], t),
+              FIELD_ROT: rot_words(reduced["d"], reduced["recip"]),
+              FIELD_TINV: _matrix_bytes(tinv),
+              FIELD_STATUS: [status_word(reduced) if lr else 0]}
+    out = []
+    for field, words in fields.items():
+        assert len(words) == FIELD_WORDS[field]
+        for word, value in enumerate(words):
+            mask = 0 if (field, word) == (FIELD_LLR, 0) else FULL
+            out.append((field, word, value, mask))
+    return out
+
+
+# HOST SCRIPT
+
+class Plan:
+    """Host commands of the readback steps of one phase.
+
+    jobs maps a tag to its job, its prepared contexts and the s_ch and s_re beats of the phase before it.
+    """
+
+    def __init__(self, jobs, lr):
+        self.jobs = jobs
+        self.lr = lr
+
+    def job(self, tag):
+        if tag not in self.jobs:
+            raise ValueError("readback names tag {}, which no job of the phase has".format(tag))
+        return self.jobs[tag]
+
+    def context(self, tag, prb):
+        entry = self.job(tag)
+        job = entry["job"]
+        index = prb - job["first_prb"]
+        if not 0 <= index < job["prb_count"]:
+            raise ValueError("PRB {} is not a PRB of the job with tag {}".format(prb, tag))
+        return job["bank"], entry["contexts"][index]
+
+    def image_lines(self, tag, prb):
+        bank, ctx = self.context(tag, prb)
+        lines = ["CTX_READY {:08x}".format(ctx_addr(bank, prb))]
+        lines.append("CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(bank, prb), STATES["READY"], tag))
+        for field, word, value, mask in image(ctx, self.lr):
+            lines.append("CTX {:08x} {:08x} {:08x}".format(ctx_addr(bank, prb, field, word), value, mask))
+        return lines
+
+    def hold_count(self, step):
+        stream = step["hold"]
+        entry = self.job(step["tag"])
+        units = int(step.get("units", 0))
+        if stream == "s_re":
+            count = entry["s_re_before"] + 2 * units
+        elif stream == "s_ch":
+            count = entry["s_ch_before"] + 17 * units
+        else:
+            raise ValueError("readback holds s_ch or s_re, not {}".format(stream))
+        if count == 0:
+            raise ValueError("a hold before the first beat of the phase cannot stop a beat presented at its start")
+        return "HOLD_{} {}".format(STREAM_NAMES[stream], count)
+
+    def lines(self, steps):
+        out = []
+        for step in steps:
+            keys = set(step)
+            if "hold" in step:
+                out.append(self.hold_count(step))
+            elif "release" in step:
+                if step["release"] not in STREAM_NAMES:
+                    raise ValueError("readback releases s_ch or s_re, not {}".format(step["release"]))
+                out.append("RELEASE_{}".format(STREAM_NAMES[step["release"]]))
+            elif "image" in step:
+                for prb in step["prbs"]:
+                    out += self.image_lines(step["image"], prb)
+            elif "watch" in step:
+                to_tag, from_tag = step["watch"], step.get("from")
+                owner = to_tag if to_tag is not None else from_tag
+                bank, _ = self.context(owner, step["prb"])
+                if from_tag is not None:
+                    self.context(from_tag, step["prb"])
+                out.append("CTX_WATCH {:08x} {:08x} {:08x}".format(
+                    ctx_addr(bank, step["prb"]), NO_TAG if from_tag is None else from_tag,
+                    NO_TAG if to_tag is None else to_tag))
+            elif "reference" in step:
+                bank, _ = self.context(step["reference"], step["prb"])
+                out.append("CTX_REFERENCE {:08x}".format(ctx_addr(bank, step["prb"])))
+            elif "reach" in step:
+                out.append("READBACK_REACH {}".format(int(step["reach"])))
+            else:
+                raise ValueError("unknown readback step {}".format(sorted(keys)))
+        return out
+
+    def free_lines(self):
+        """Every context of the phase is FREE once its job has left m_llr."""
+        seen = set()
+        out = []
+        for entry in self.jobs.values():
+            job = entry["job"]
+            for prb in range(job["first_prb"], job["first_prb"] + job["prb_count"]):
+                if (job["bank"], prb) in seen:
+                    continue
+                seen.add((job["bank"], prb))
+                out.append("CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(job["bank"], prb), STATES["FREE"],
+                                                                  NO_TAG))
+        return out
