@@ -80,10 +80,17 @@ class tb_case;
         "PHASE", "WAIT_BEATS", "HARD_RESET", "STALL": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
         "WAIT_BUSY": count = $sscanf(line, "%s %d %d %d", op, command.arg0, command.arg1, command.arg2) - 1;
         "WAIT_DONE", "SOFT_RESET", "EARLY": count = 0;
+        // CONTEXT READBACK
+        "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
+        "RELEASE_CH", "RELEASE_RE": count = 0;
+        "CTX_READY", "CTX_REFERENCE": count = $sscanf(line, "%s %h", op, command.arg0) - 1;
+        "CTX", "CTX_STATE", "CTX_WATCH":
+        count = $sscanf(line, "%s %h %h %h", op, command.arg0, command.arg1, command.arg2) - 1;
         default: count = -1;
       endcase
       if (count < 0 || (op == "W" && count != 2) || (op == "R" && count != 3) || (op == "WAIT_BUSY" && count != 3)
-          || ((op == "PHASE" || op == "WAIT_BEATS" || op == "HARD_RESET" || op == "STALL") && count != 1)) begin
+          || ((op == "PHASE" || op == "WAIT_BEATS" || op == "HARD_RESET" || op == "STALL") && count != 1)
+          || (readback_arguments(op) >= 0 && count != readback_arguments(op))) begin
         fail($sformatf("host.txt: bad line '%s'", line));
         continue;
       end
@@ -101,6 +108,15 @@ class tb_case;
     end
     $fclose(fd);
     return 1;
+  endfunction
+
+  static function automatic int readback_arguments(string op);
+    case (op)
+      "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH", "CTX_READY", "CTX_REFERENCE": return 1;
+      "RELEASE_CH", "RELEASE_RE": return 0;
+      "CTX", "CTX_STATE", "CTX_WATCH": return 3;
+      default: return -1;
+    endcase
   endfunction
 
   function automatic void load_settings(string name);

@@ -8,6 +8,7 @@ class tb_env;
   tb_sink sink;
   tb_ldpc ldpc;
   tb_scoreboard scoreboard;
+  tb_readback readback;
   tb_case tcase;
   int num_prb;
   int job_depth;
@@ -51,6 +52,7 @@ class tb_env;
     scoreboard.re_source = re;
     sink = new(llr_vif, sys, scoreboard);
     ldpc = new(apr_vif, llr_vif, sys, re);
+    readback = new(host, ch, re, scoreboard, sys);
   endfunction
 
   task automatic start();
@@ -581,12 +583,16 @@ class tb_env;
         "EARLY": early_next = 1;
         "STALL": stall_inputs(int'(command.arg0));
         "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
+        "SLOT", "HOLD_CH", "HOLD_RE", "RELEASE_CH", "RELEASE_RE", "CTX", "CTX_READY", "CTX_STATE", "CTX_WATCH",
+            "CTX_REFERENCE", "READBACK_REACH":
+        readback.run(command, phase);
         default: fail($sformatf("host command %s not known", command.op));
       endcase
     end
     if (first_cycle) fail("the script ends with a reset, so the first cycle after it was never tested");
     event_irq();
     report();
+    readback.report();
   endtask
 
   // JOB_DONE raises irq only while it is enabled

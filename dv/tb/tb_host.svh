@@ -13,6 +13,7 @@ class tb_host;
   longint last_write_accept_cycle;  // both address and data taken
   longint last_ar_cycle;
   longint last_r_cycle;
+  longint first_rvalid_cycle;  // of the last read, for the readback fetch time
   logic [31:0] shadow[3];  // JOB_PRB, JOB_CFG and JOB_TAG as last written
   bit shadow_known;
 
@@ -133,10 +134,12 @@ class tb_host;
 
     // DATA
     cycles = 0;
+    first_rvalid_cycle = -1;
     vif.rready <= (r_delay == 0);
     forever begin
       @(posedge vif.clk);
       if (!read_busy) return;
+      if (vif.rvalid && first_rvalid_cycle < 0) first_rvalid_cycle = sys.cycle;
       if (vif.rvalid && vif.rready) break;
       if (++cycles >= r_delay) vif.rready <= 1;
       if (cycles > timeout) begin

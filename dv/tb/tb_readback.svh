@@ -1,0 +1,332 @@
+// Context readback through CTX_ADDR, CTX_DATA and CTX_STATE, driven by the readback lines of a host script.
+class tb_readback;
+  tb_host host;
+  tb_source ch;
+  tb_source re;
+  tb_scoreboard scoreboard;
+  virtual tb_sys_if sys;
+  int fetch_limit = 64;  // cycles from the AR handshake to RVALID while detection loads contexts
+  longint poll_timeout = 60000;
+
+  // JOB SLOTS
+  int slot[int];  // tag to the table slot read from JOB_LAST after its push
+
+  // FIGURES
+  longint reads;
+  longint unchecked_reads;
+  longint latency_sum;
+  int latency_max;
+  longint latency_histogram[int];
+  longint read_cycles[$];  // AR cycle of every timed read of the phase
+  int phase = -1;
+
+  // REMEMBERED WORDS
+  logic [31:0] expected_value[logic [31:0]];
+  logic [31:0] expected_mask[logic [31:0]];
+  logic [31:0] reference[$];  // CTX_ADDR values of the reference context, re-read while another is BUSY
+
+  // STREAM HOLDS, index 0 for s_ch and 1 for s_re
+  longint hold_base[2];
+  longint hold_target[2];
+  bit hold_active[2];
+  int hold_phase[2] = '{-1, -1};
+
+  function new(tb_host host, tb_source ch, tb_source re, tb_scoreboard scoreboard, virtual tb_sys_if sys);
+    this.host = host;
+    this.ch = ch;
+    this.re = re;
+    this.scoreboard = scoreboard;
+    this.sys = sys;
+  endfunction
+
+  task automatic run(host_cmd_t command, int script_phase);
+    if (script_phase != phase) begin
+      phase = script_phase;
+      read_cycles.delete();
+    end
+    case (command.op)
+      "SLOT": read_slot(int'(command.arg0));
+      "HOLD_CH": hold(0, longint'(command.arg0));
+      "HOLD_RE": hold(1, longint'(command.arg0));
+      "RELEASE_CH": release_hold(0);
+      "RELEASE_RE": release_hold(1);
+      "CTX": ctx_word(command.arg0, command.arg1, command.arg2);
+      "CTX_READY": ctx_ready(command.arg0);
+      "CTX_STATE": ctx_state(command.arg0, int'(command.arg1), command.arg2);
+      "CTX_WATCH": ctx_watch(command.arg0, command.arg1, command.arg2);
+      "CTX_REFERENCE": set_reference(command.arg0);
+      "READBACK_REACH": reach(int'(command.arg0));
+      default: fail($sformatf("readback: command %s not known", command.op));
+    endcase
+  endtask
+
+  static function automatic string where(logic [31:0] address);
+    return $sformatf("bank %0d PRB %0d field %0d word %0d", address[9], address[8:0], address[15:12], address[27:16]);
+  endfunction
+
+  static function automatic string context_name(logic [31:0] address);
+    return $sformatf("bank %0d PRB %0d", address[9], address[8:0]);
+  endfunction
+
+  task automatic read_slot(int tag);
+    logic [31:0] value;
+    host.read_value(REG_JOB_LAST, value);
+    if (!value[31])
+      fail($sformatf("readback: JOB_LAST 0x%08h after the push of tag %0d shows no accepted job", value, tag));
+    slot[tag] = int'(value[8:0]);
+  endtask
+
+  // TIMED READ
+  // Every read of CTX_DATA and CTX_STATE must raise RVALID within the fetch limit of its AR handshake.
+  task automatic timed_read(logic [11:0] address, output logic [31:0] data, input string what);
+    logic [1:0] response;
+    int latency;
+    host.read(address, data, response);
+    latency = int'(host.first_rvalid_cycle - host.last_ar_cycle);
+    reads++;
+    latency_sum += latency;
+    latency_histogram[latency]++;
+    read_cycles.push_back(host.last_ar_cycle);
+    if (latency > latency_max) latency_max = latency;
+    if (response !== RESP_OKAY) fail($sformatf("readback: %s answered %b", what, response));
+    if (latency > fetch_limit)
+      fail($sformatf("readback: %s took %0d cycles from its AR handshake at cycle %0d to RVALID, the limit is %0d",
+                     what, latency, host.last_ar_cycle, fetch_limit));
+  endtask
+
+  task automatic ctx_word(logic [31:0] address, logic [31:0] expected, logic [31:0] mask);
+    logic [31:0] data;
+    host.write_check(REG_CTX_ADDR, address);
+    timed_read(REG_CTX_DATA, data, {"CTX_DATA of ", where(address)});
+    if (mask == 0) unchecked_reads++;
+    else begin
+      expected_value[address] = expected;
+      expected_mask[address] = mask;
+    end
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf("readback: CTX_DATA of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", where(address), data,
+                     expected, mask));
+  endtask
+
+  // STATE AND OWNER
+  // CTX_STATE and field 15 word 0 give the same word. The owner of a FREE context is not specified.
+  function automatic logic [31:0] owner_mask(int state, logic [31:0] tag);
+    return (state == CTX_FREE || tag == '1) ? 32'hFE00_FFFF : 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic ctx_state(logic [31:0] address, int state, logic [31:0] tag);
+    logic [31:0] base = address & 32'h0000_03FF;
+    logic [31:0] expected = 32'(state);
+    logic [31:0] mask = owner_mask(state, tag);
+    logic [31:0] value;
+    if (tag != '1) begin
+      if (!slot.exists(int'(tag))) begin
+        fail($sformatf("readback: tag %0d has no recorded slot", tag));
+        return;
+      end
+      expected |= 32'(slot[int'(tag)]) << 16;
+    end
+    host.write_check(REG_CTX_ADDR, base | (32'(15) << 12));
+    timed_read(REG_CTX_STATE, value, {"CTX_STATE of ", context_name(base)});
+    if ((value & mask) !== (expected & mask))
+      fail($sformatf("readback: CTX_STATE of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", context_name(base),
+                     value, expected, mask));
+    timed_read(REG_CTX_DATA, value, {"CTX_DATA of ", where(base | (32'(15) << 12))});
+    if ((value & mask) !== (expected & mask))
+      fail($sformatf("readback: field 15 of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", context_name(base),
+                     value, expected, mask));
+  endtask
+
+  task automatic ctx_ready(logic [31:0] address);
+    logic [31:0] value;
+    longint start = sys.cycle;
+    host.write_check(REG_CTX_ADDR, address);
+    forever begin
+      host.read_value(REG_CTX_STATE, value);
+      if (int'(value[1:0]) == CTX_READY) return;
+      if (sys.cycle - start > poll_timeout) begin
+        fail($sformatf("readback: %s not READY after %0d cycles, state %0d", context_name(address), poll_timeout,
+                       value[1:0]));
+        return;
+      end
+    end
+  endtask
+
+  // WATCH
+  // Polls a context through the states it must pass: BUSY and READY of the old owner, FREE, then BUSY and READY
+  // of the new owner. Polls may skip a state but never go back, and the watch must see the new owner BUSY (or
+  // the context FREE when there is no new owner). Every poll that finds it BUSY reads one word of every field.
+  // The values are what the store holds and are not checked, but each read must answer OKAY within the fetch
+  // limit, field 15 must give the state and owner, and the words of the reference context must read as before.
+  task automatic ctx_watch(logic [31:0] address, logic [31:0] from_tag, logic [31:0] to_tag);
+    int step_state[$];
+    logic [31:0] step_tag[$];
+    int required;
+    int position = -1;
+    bit seen_required = 0;
+    int busy_polls = 0;
+    logic [31:0] value;
+    longint start = sys.cycle;
+    logic [31:0] base = address & 32'h0000_03FF;
+
+    if (from_tag != '1) begin
+      step_state = '{CTX_BUSY, CTX_READY};
+      step_tag = '{from_tag, from_tag};
+    end
+    step_state.push_back(CTX_FREE);
+    step_tag.push_back('1);
+    required = step_state.size() - 1;
+    if (to_tag != '1) begin
+      step_state.push_back(CTX_BUSY);
+      step_tag.push_back(to_tag);
+      required = step_state.size() - 1;
+      step_state.push_back(CTX_READY);
+      step_tag.push_back(to_tag);
+    end
+    foreach (step_tag[i])
+      if (step_tag[i] != '1 && !slot.exists(int'(step_tag[i]))) begin
+        fail($sformatf("readback: tag %0d has no recorded slot", step_tag[i]));
+        return;
+      end
+
+    while (position < step_state.size() - 1) begin
+      int found = -1;
+      host.write_check(REG_CTX_ADDR, base | (32'(15) << 12));
+      timed_read(REG_CTX_STATE, value, {"CTX_STATE of ", context_name(base)});
+      for (int i = (position < 0 ? 0 : position); i < step_state.size(); i++)
+        if (int'(value[1:0]) == step_state[i]
+            && (step_tag[i] == '1 || int'(value[24:16]) == slot[int'(step_tag[i])])) begin
+          found = i;
+          break;
+        end
+      if (found < 0) begin
+        fail($sformatf("readback: %s read state %0d owner %0d at cycle %0d, out of order in the watch",
+                       context_name(base), value[1:0], value[24:16], host.last_r_cycle));
+        return;
+      end
+      if (found != position)
+        note($sformatf("readback: %s state %0d owner %0d from cycle %0d", context_name(base), value[1:0], value[24:16],
+                       host.last_ar_cycle));
+      position = found;
+      if (position == required) seen_required = 1;
+      if (to_tag != '1 && position == required) begin
+        busy_polls++;
+        busy_reads(base, slot[int'(to_tag)]);
+      end
+      if (sys.cycle - start > poll_timeout) begin
+        fail($sformatf("readback: %s watch still at step %0d after %0d cycles", context_name(base), position,
+                       poll_timeout));
+        return;
+      end
+    end
+    if (!seen_required)
+      fail($sformatf("readback: the watch of %s never saw state %0d", context_name(base), step_state[required]));
+    else if (to_tag != '1) note($sformatf("readback: %s read while BUSY on %0d polls", context_name(base), busy_polls));
+  endtask
+
+  task automatic busy_reads(logic [31:0] base, int owner);
+    logic [31:0] value;
+    int fields[6] = '{0, 1, 2, 3, 4, 5};
+    int words[6] = '{17, 31, 1, 16, 5, 0};
+    foreach (fields[i]) begin
+      logic [31:0] address = base | (32'(fields[i]) << 12) | (32'(words[i]) << 16);
+      host.write_check(REG_CTX_ADDR, address);
+      timed_read(REG_CTX_DATA, value, {"CTX_DATA of the BUSY context, ", where(address)});
+      unchecked_reads++;
+    end
+    host.write_check(REG_CTX_ADDR, base | (32'(15) << 12));
+    timed_read(REG_CTX_DATA, value, {"field 15 of the BUSY context ", context_name(base)});
+    if (!(int'(value[1:0]) inside {CTX_BUSY, CTX_READY}) || int'(value[24:16]) != owner
+        || (value & 32'hFE00_FFFC) != 0)
+      fail($sformatf("readback: field 15 of %s gave 0x%08h while BUSY, expected state 1 or 2 and owner %0d",
+                     context_name(base), value, owner));
+    foreach (reference[i]) begin
+      logic [31:0] address = reference[i];
+      host.write_check(REG_CTX_ADDR, address);
+      timed_read(REG_CTX_DATA, value, {"CTX_DATA of the reference context, ", where(address)});
+      if ((value & expected_mask[address]) !== (expected_value[address] & expected_mask[address]))
+        fail($sformatf("readback: %s gave 0x%08h while %s was BUSY, it read 0x%08h before", where(address), value,
+                       context_name(base), expected_value[address]));
+    end
+  endtask
+
+  // Up to eight remembered words of one context, spread over its fields.
+  function automatic void set_reference(logic [31:0] address);
+    logic [31:0] words[$];
+    reference.delete();
+    foreach (expected_value[key]) if (key[9:0] == address[9:0]) words.push_back(key);
+    if (words.size() == 0) begin
+      fail($sformatf("readback: the reference %s was never read", context_name(address)));
+      return;
+    end
+    for (int i = 0; i < 8 && i < words.size(); i++) reference.push_back(words[i * words.size() / 8]);
+  endfunction
+
+  // STREAM HOLDS
+  // The source presents nothing new once the beats of the phase reach the target. The check is made at the
+  // falling edge, ahead of the rising edge where the source picks its next beat, as the matrix pacing does.
+  task automatic hold(int index, longint target);
+    tb_source source = index == 0 ? ch : re;
+    if (hold_phase[index] != phase) begin
+      if (source.first_cycle >= 0) begin
+        fail($sformatf("readback: %s took beats of phase %0d before its hold was set", source.name, phase));
+        return;
+      end
+      hold_phase[index] = phase;
+      hold_base[index] = source.beats_taken;
+    end
+    hold_target[index] = target;
+    source.stalled = 0;
+    if (hold_active[index]) return;
+    hold_active[index] = 1;
+    fork
+      watch_hold(index);
+    join_none
+  endtask
+
+  task automatic watch_hold(int index);
+    tb_source source = index == 0 ? ch : re;
+    while (hold_active[index]) begin
+      @(negedge sys.clk);
+      if (!hold_active[index]) break;
+      if (source.beats_taken - hold_base[index] + longint'(source.holding) >= hold_target[index]) source.stalled = 1;
+    end
+  endtask
+
+  task automatic release_hold(int index);
+    tb_source source = index == 0 ? ch : re;
+    longint taken = source.beats_taken - hold_base[index];
+    if (!hold_active[index]) begin
+      fail($sformatf("readback: %s released without a hold", source.name));
+      return;
+    end
+    if (taken != hold_target[index] || source.holding)
+      fail($sformatf("readback: %s held at %0d beats of the phase with a beat presented %0b, expected %0d", source.name,
+                     taken, source.holding, hold_target[index]));
+    hold_active[index] = 0;
+    source.stalled = 0;
+  endtask
+
+  // REACH
+  // Reads whose AR handshake fell between the first and the latest m_llr beat of the phase met detection.
+  function automatic void reach(int least);
+    int during = 0;
+    foreach (read_cycles[i])
+      if (scoreboard.first_cycle >= 0 && read_cycles[i] >= scoreboard.first_cycle
+          && read_cycles[i] <= scoreboard.last_cycle)
+        during++;
+    $display("FIGURE readback_reads_during_detection=%0d", during);
+    if (during < least)
+      fail($sformatf("readback: %0d reads met detection, the case asks for %0d", during, least));
+  endfunction
+
+  function automatic void report();
+    if (reads == 0) return;
+    $display("FIGURE readback_reads=%0d", reads);
+    $display("FIGURE readback_unchecked_reads=%0d", unchecked_reads);
+    $display("FIGURE readback_latency_max_cycles=%0d", latency_max);
+    $display("FIGURE readback_latency_mean_cycles=%.2f", real'(latency_sum) / real'(reads));
+    foreach (latency_histogram[cycles])
+      note($sformatf("readback: %0d reads took %0d cycles", latency_histogram[cycles], cycles));
+  endfunction
+endclass
