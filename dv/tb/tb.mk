@@ -24,11 +24,20 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 # throughput_full, the figure of the default build, and the build without the iterative pass takes
 # throughput, whose four jobs alternate banks while reduction lengthens context preparation.
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
+
+# CONTEXT READBACK
+# Every build reads whole contexts back, because the fields of T, T^-1 and the reduction status change with
+# the reduction. Reads during detection and reads of BUSY and refilled contexts depend on the loads of the
+# context store, which differ only where the transform memory is left out.
+TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy
+TB_READBACK_full := $(TB_READBACK_CASES)
+TB_READBACK_nolr := $(TB_READBACK_CASES)
+TB_READBACK_noiter := ctx_readback
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
-TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) throughput_full
-TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES)
-TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) throughput
+TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_full) throughput_full
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES) $(TB_READBACK_nolr)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) $(TB_READBACK_noiter) throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
@@ -68,7 +77,8 @@ $(foreach build,$(BUILD_NAMES),$(eval $(call tb_build_rules,$(build))))
 run-top_%:
 	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
 
-TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced
+TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced \
+  $(TB_READBACK_CASES)
 $(foreach test,$(TB_CASE_TESTS),\
   $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
   $(foreach build,$(BUILD_NAMES),\
@@ -76,7 +86,7 @@ $(foreach test,$(TB_CASE_TESTS),\
 
 .PHONY: tb-cases tb-verilator throughput-carrier
 tb-cases: $(foreach build,$(BUILDS),$(patsubst %,$(call tb_case_out,$(build))/%/host.txt,\
-  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES),$(TOP_TESTS_$(build)))))
+  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES) $(TB_READBACK_CASES),$(TOP_TESTS_$(build)))))
 
 # FULL CARRIER
 # Two slots at 273 PRBs with a matrix every 336 cycles. The run is too long for CI.
