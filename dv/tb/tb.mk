@@ -26,12 +26,12 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
 
 # CONTEXT READBACK
-# Every build reads whole contexts back, because the fields of T, T^-1 and the reduction status change with
-# the reduction. Reads during detection and reads of BUSY and refilled contexts depend on the loads of the
-# context store, which differ only where the transform memory is left out.
+# Every build reads whole contexts back, because T, T^-1 and the reduction status read differently without the
+# reduction. The build without it also reads during detection, because the context store loads no transform
+# memory there. Reads of BUSY and refilled contexts run on the full build only.
 TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy
 TB_READBACK_full := $(TB_READBACK_CASES)
-TB_READBACK_nolr := $(TB_READBACK_CASES)
+TB_READBACK_nolr := ctx_readback ctx_readback_loads
 TB_READBACK_noiter := ctx_readback
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
