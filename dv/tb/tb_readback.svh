@@ -84,7 +84,7 @@ class tb_readback;
     host.read(address, data, response);
     latency = int'(host.first_rvalid_cycle - host.last_ar_cycle);
     reads++;
-    latency_sum += latency;
+    latency_sum += longint'(latency);
     latency_histogram[latency]++;
     read_cycles.push_back(host.last_ar_cycle);
     if (latency > latency_max) latency_max = latency;
