@@ -9,7 +9,7 @@ Plant models
 ------------
 
 * Channel-estimator source on s_ch and RE-demapper source on s_re, with the gaps that a case asks for and random gaps elsewhere.
-* Host BFM on AXI4-Lite, which runs the model's register script, checks every response and polls status.
+* Host BFM on AXI4-Lite, which runs the model's register script, checks every response, polls status and reads contexts back (see Context readback).
 * Sink on m_llr with random backpressure (a ready percentage, bursts and long holds).
 * LDPC-decoder model on s_apr (``dv/tb/tb_ldpc.svh``). For each rescore job it waits until the sink has taken the last beat of the store job it depends on, then for a decoding delay set per test, and then sends the a priori LLRs that the model generated from the store job's transmitted bits at the reliability the case asks for, with random gaps. It can also hold them until s_re has taken the first beat of a named later job.
 
@@ -116,12 +116,39 @@ iter_soft_reset_store                  soft reset in the middle of a store and o
                                        input stalled
 lll_reset_prep                         rst_n and then a soft reset, each while a cap-heavy context is in
                                        preparation
+ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
+                                       swaps, CAP, OVERFLOW and DEGENERATE), then every context FREE
+ctx_readback_loads                     two whole contexts read while an 8-layer job of 1,680 REs is detected,
+                                       at least 300 reads during its output
+ctx_readback_busy                      reads of BUSY contexts in both banks and of a context whose bank is
+                                       refilled by a later job, with the other bank re-read meanwhile
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
 Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
+
+Context readback
+----------------
+
+The model lays out a readback image of every context it prepares (``dv/model/tgl_model/readback.py``): the words of fields 0 to 5 as the register table of the interface note places them, with the values of the numerics note taken from the model's own final context. Without the reduction the image holds the identity for ``T`` and ``T^-1`` and 0 for the status, as the interface note states, whatever the model's context holds. Words inside a field's layout that hold no value (``nr[i][l]`` for ``i >= l``, words 3 to 15 of field 2) are expected as 0, and so are the unused bits of every word, with no sign extension. ``dv/model/tests/test_readback.py`` decodes the image back into the context, checks ``T T^-1 = I`` from the words alone and places every status flag.
+
+A case asks for readback in a ``readback`` list of its phase, and the model turns it into host commands (``dv/tb/tb_readback.svh`` runs them):
+
+* after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show;
+* s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
+* an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 689 words of fields 0 to 5;
+* a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
+* after the phase every context it used must read FREE.
+
+Every read of ``CTX_DATA`` and ``CTX_STATE`` made this way must raise RVALID within 64 cycles of its AR handshake and answer OKAY. The testbench prints the longest time and a histogram.
+
+Some values are not checked, because the interface note does not give them:
+
+* the permutation word (field 2, word 0), whose packing is not given. It is read, and only its response and fetch time are checked;
+* every word of a BUSY context except field 15, since the store returns whatever it holds. These are read in the same way;
+* the owner of a FREE context. The data of a FREE context, words beyond a field's layout and fields 6 to 14 are not read at all.
 
 Formal proofs
 -------------
@@ -182,3 +209,5 @@ Not covered
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
 * The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
+* No readback reaches the 64-cycle fetch limit. The longest read during detection took 19 cycles in ``top_full_ctx_readback_loads``, so the limit is checked but its worst case is not provoked.
+* A ``CTX_DATA`` read accepted in the same cycle as a ``CTX_ADDR`` write, for which the interface note gives no order.
