@@ -209,5 +209,5 @@ Not covered
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
 * The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
-* No readback reaches the 64-cycle fetch limit. The longest read during detection took 19 cycles in ``top_full_ctx_readback_loads``, so the limit is checked but its worst case is not provoked.
+* No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 7059ff0), so the limit is checked but its worst case is not provoked.
 * A ``CTX_DATA`` read accepted in the same cycle as a ``CTX_ADDR`` write, for which the interface note gives no order.
