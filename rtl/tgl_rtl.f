@@ -30,6 +30,7 @@ rtl/tgl_gain_comp.sv
 rtl/tgl_nr_recip.sv
 rtl/tgl_isqrt.sv
 rtl/tgl_sort8.sv
+rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
 rtl/tgl_ingress_ch.sv
 rtl/tgl_ingress.sv
@@ -48,6 +49,7 @@ rtl/tgl_prep_pass.sv
 rtl/tgl_ctx_state.sv
 rtl/tgl_ctx_write.sv
 rtl/tgl_ctx_sched.sv
+rtl/tgl_ctx_readback.sv
 rtl/tgl_ctx.sv
 rtl/tgl_rot.sv
 rtl/tgl_kbest_enum.sv
