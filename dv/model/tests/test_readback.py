@@ -6,7 +6,7 @@ import pytest
 
 from tgl_model import channel
 from tgl_model.detector import prepare
-from tgl_model.readback import (FIELD_WORDS, Plan, ctx_addr, image, state_word, status_word)
+from tgl_model.readback import FIELD_WORDS, Plan, ctx_addr, image, state_word, status_word, unlisted_words
 from tgl_model.top import run_case
 
 CASE_DIR = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
@@ -53,9 +53,19 @@ def test_word_counts_and_masks():
     ctx = context(3, 4, 8, 1, "cap_heavy")
     words, masks = words_of(ctx, True)
     for field, count in FIELD_WORDS.items():
-        assert sorted(word for f, word in words if f == field) == list(range(count))
-    assert [key for key, mask in masks.items() if mask != 0xFFFFFFFF] == [(2, 0)]
-    assert masks[(2, 0)] == 0
+        assert sorted(word for f, word in words if f == field and word < count) == list(range(count))
+    assert set(masks.values()) == {0xFFFFFFFF}
+
+
+def test_unlisted_words_read_zero():
+    ctx = context(3, 4, 8, 1, "cap_heavy")
+    words, _ = words_of(ctx, True)
+    unlisted = unlisted_words()
+    assert len(unlisted) == len(set(unlisted)) == len(words) - sum(FIELD_WORDS.values())
+    for field, word in unlisted:
+        assert field in range(6, 15) or field == 15 or word >= FIELD_WORDS[field]
+        assert words[(field, word)] == 0
+    assert {field for field, _ in unlisted} == set(range(16))
 
 
 @pytest.mark.parametrize("seed,layers,ports,modulation", [(3, 4, 8, 1), (5, 8, 16, 2), (7, 1, 2, 0), (9, 3, 3, 3)])
@@ -81,7 +91,9 @@ def test_fields_decode_to_the_context(seed, layers, ports, modulation):
         assert signed(word >> 16, 8) == ctx["zmin"][level]
         assert signed(word >> 24, 8) == ctx["zmax"][level]
 
-    # LLR data
+    # LLR data, perm[k] in [3k+2:3k]
+    assert [(words[(2, 0)] >> (3 * k)) & 7 for k in range(8)] == list(ctx["perm"])
+    assert words[(2, 0)] >> 24 == 0
     assert words[(2, 1)] == ctx["sigma2"]
     assert words[(2, 2)] == ctx["inv_s2"]
     assert all(words[(2, word)] == 0 for word in range(3, 16))
@@ -173,11 +185,15 @@ def test_case_script(lr, tmp_path):
     ops = [line[0] for line in script]
     pushes = [index for index, line in enumerate(script) if line[:2] == ["W", "034"]]
     assert all(script[index + 1][0] == "SLOT" for index in pushes)
-    assert ops.count("CTX") == 6 * sum(FIELD_WORDS.values())
+    assert ops.count("CTX") == 6 * (sum(FIELD_WORDS.values()) + len(unlisted_words()))
+    assert "CTX_RACE" not in ops
     assert ops.index("HOLD_RE") == ops.index("PHASE") + 1 and script[ops.index("HOLD_RE")][1] == "2"
     assert ops.index("RELEASE_RE") < ops.index("WAIT_DONE")
     free = [line for line in script[ops.index("WAIT_DONE"):] if line[0] == "CTX_STATE"]
     assert len(free) == 6 and all(line[2] == "00000000" for line in free)
+    assert sorted(int(line[3], 16) for line in free) == [1, 1, 2, 2, 3, 4]
+    unused = [line for line in script if line[0] == "CTX_STATE" and line[3] == "fffffffe"]
+    assert [line[1] for line in unused] == ["000002c8", "00000110"]
 
     # Without the reduction the T^-1 words are the identity, one diagonal byte in each of 16 words.
     tinv = {int(line[1], 16): int(line[2], 16) for line in script
@@ -187,6 +203,20 @@ def test_case_script(lr, tmp_path):
         assert sorted(nonzero) == sorted([1 << (8 * (i % 4)) for i in range(16)] * 6)
     else:
         assert len(nonzero) > 16 * 6
+
+
+def test_race_script(tmp_path):
+    with open(os.path.join(CASE_DIR, "ctx_readback_race.json")) as handle:
+        case = json.load(handle)
+    run_case(case, tmp_path, True, True)
+    script = read_script(tmp_path / "host.txt")
+    ops = [line[0] for line in script]
+    races = [line for line in script if line[0] == "CTX_RACE"]
+    assert len(races) == 6
+    read = {line[1] for line in script if line[0] == "CTX"}
+    for _, old, new in races:
+        assert old in read and new in read and old != new
+        assert ops.index("CTX_RACE") > max(index for index, line in enumerate(script) if line[1:2] == [new])
 
 
 def test_plan_rejects_bad_steps(tmp_path):

@@ -5,9 +5,13 @@ from .constants import MAX_LEVELS
 # CTX_ADDR
 FIELD_Q, FIELD_TREE, FIELD_LLR, FIELD_ROT, FIELD_TINV, FIELD_STATUS = 0, 1, 2, 3, 4, 5
 FIELD_WORDS = {FIELD_Q: 256, FIELD_TREE: 256, FIELD_LLR: 80, FIELD_ROT: 32, FIELD_TINV: 64, FIELD_STATUS: 1}
+FIELD_STATE = 15
+LAST_WORD = 0xFFF
 STATES = {"FREE": 0, "BUSY": 1, "READY": 2}
 FULL = 0xFFFFFFFF
 NO_TAG = 0xFFFFFFFF
+NEVER_OWNED = 0xFFFFFFFE  # owner slot 0, a context without an owner since reset
+RACE_PAIRS = (((FIELD_Q, 0), (FIELD_ROT, 16)), ((FIELD_TREE, 15), (FIELD_Q, 255)), ((FIELD_LLR, 1), (FIELD_TREE, 31)))
 STREAM_NAMES = {"s_ch": "CH", "s_re": "RE"}
 
 
@@ -46,9 +50,12 @@ def tree_words(nr, r2, zmin, zmax):
     return words
 
 
-def llr_words(sigma2, inv_s2, t):
-    """Words 0 to 79 of the LLR field. Word 0, the permutation, is left 0 here and masked by the caller."""
-    return [0, _half(sigma2), int(inv_s2) & 0xFFFFFF] + [0] * 13 + _matrix_bytes(t)
+def perm_word(perm):
+    return sum((int(p) & 7) << (3 * k) for k, p in enumerate(perm))
+
+
+def llr_words(perm, sigma2, inv_s2, t):
+    return [perm_word(perm), _half(sigma2), int(inv_s2) & 0xFFFFFF] + [0] * 13 + _matrix_bytes(t)
 
 
 def rot_words(d, recips):
@@ -66,11 +73,20 @@ def state_word(state, slot):
 
 # IMAGE
 
+def unlisted_words():
+    """Words and fields that the register table does not list, which read 0."""
+    words = [(field, count) for field, count in FIELD_WORDS.items()]
+    words += [(field, LAST_WORD) for field in FIELD_WORDS]
+    words += [(FIELD_STATE, 1), (FIELD_STATE, LAST_WORD)]
+    words += [(field, 0) for field in range(6, FIELD_STATE)]
+    return words
+
+
 def image(ctx, lr=True):
-    """Expected readback of a prepared context as (field, word, value, mask), fields 0 to 5.
+    """Expected readback of a prepared context as (field, word, value, mask): fields 0 to 5, then a set of
+    unlisted words.
 
     Without the reduction T and T^-1 read as the identity and the status as 0, whatever the context holds.
-    The permutation word has no packing in the interface note, so it is read with mask 0.
     """
     reduced = ctx["reduced"]
     eye = np.eye(MAX_LEVELS, dtype=np.int64)
@@ -78,16 +94,15 @@ def image(ctx, lr=True):
     tinv = reduced["tinv"] if lr else eye
     fields = {FIELD_Q: q_words(reduced["q"]),
               FIELD_TREE: tree_words(ctx["nr"], ctx["r2"], ctx["zmin"], ctx["zmax"]),
-              FIELD_LLR: llr_words(ctx["sigma2"], ctx["inv_s2"], t),
+              FIELD_LLR: llr_words(ctx["perm"], ctx["sigma2"], ctx["inv_s2"], t),
               FIELD_ROT: rot_words(reduced["d"], reduced["recip"]),
               FIELD_TINV: _matrix_bytes(tinv),
               FIELD_STATUS: [status_word(reduced) if lr else 0]}
     out = []
     for field, words in fields.items():
         assert len(words) == FIELD_WORDS[field]
-        for word, value in enumerate(words):
-            mask = 0 if (field, word) == (FIELD_LLR, 0) else FULL
-            out.append((field, word, value, mask))
+        out += [(field, word, value, FULL) for word, value in enumerate(words)]
+    out += [(field, word, 0, FULL) for field, word in unlisted_words()]
     return out
 
 
@@ -163,6 +178,14 @@ class Plan:
             elif "reference" in step:
                 bank, _ = self.context(step["reference"], step["prb"])
                 out.append("CTX_REFERENCE {:08x}".format(ctx_addr(bank, step["prb"])))
+            elif "unused" in step:
+                bank, prb = step["unused"]
+                out.append("CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(bank, prb), STATES["FREE"], NEVER_OWNED))
+            elif "race" in step:
+                bank, _ = self.context(step["race"], step["prb"])
+                for old, new in RACE_PAIRS:
+                    out.append("CTX_RACE {:08x} {:08x}".format(ctx_addr(bank, step["prb"], *old),
+                                                               ctx_addr(bank, step["prb"], *new)))
             elif "reach" in step:
                 out.append("READBACK_REACH {}".format(int(step["reach"])))
             else:
@@ -170,15 +193,11 @@ class Plan:
         return out
 
     def free_lines(self):
-        """Every context of the phase is FREE once its job has left m_llr."""
-        seen = set()
-        out = []
-        for entry in self.jobs.values():
+        """Every context of the phase is FREE once its job has left m_llr, and shows its last owner."""
+        owners = {}
+        for tag, entry in self.jobs.items():
             job = entry["job"]
             for prb in range(job["first_prb"], job["first_prb"] + job["prb_count"]):
-                if (job["bank"], prb) in seen:
-                    continue
-                seen.add((job["bank"], prb))
-                out.append("CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(job["bank"], prb), STATES["FREE"],
-                                                                  NO_TAG))
-        return out
+                owners[(job["bank"], prb)] = tag
+        return ["CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(bank, prb), STATES["FREE"], tag)
+                for (bank, prb), tag in owners.items()]
