@@ -84,6 +84,7 @@ class tb_case;
         "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
         "RELEASE_CH", "RELEASE_RE": count = 0;
         "CTX_READY", "CTX_REFERENCE": count = $sscanf(line, "%s %h", op, command.arg0) - 1;
+        "CTX_RACE": count = $sscanf(line, "%s %h %h", op, command.arg0, command.arg1) - 1;
         "CTX", "CTX_STATE", "CTX_WATCH":
         count = $sscanf(line, "%s %h %h %h", op, command.arg0, command.arg1, command.arg2) - 1;
         default: count = -1;
@@ -114,6 +115,7 @@ class tb_case;
     case (op)
       "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH", "CTX_READY", "CTX_REFERENCE": return 1;
       "RELEASE_CH", "RELEASE_RE": return 0;
+      "CTX_RACE": return 2;
       "CTX", "CTX_STATE", "CTX_WATCH": return 3;
       default: return -1;
     endcase

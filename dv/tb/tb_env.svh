@@ -584,7 +584,7 @@ class tb_env;
         "STALL": stall_inputs(int'(command.arg0));
         "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
         "SLOT", "HOLD_CH", "HOLD_RE", "RELEASE_CH", "RELEASE_RE", "CTX", "CTX_READY", "CTX_STATE", "CTX_WATCH",
-            "CTX_REFERENCE", "READBACK_REACH":
+            "CTX_REFERENCE", "CTX_RACE", "READBACK_REACH":
         readback.run(command, phase);
         default: fail($sformatf("host command %s not known", command.op));
       endcase

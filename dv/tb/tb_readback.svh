@@ -7,6 +7,8 @@ class tb_readback;
   virtual tb_sys_if sys;
   int fetch_limit = 64;  // cycles from the AR handshake to RVALID while detection loads contexts
   longint poll_timeout = 60000;
+  localparam logic [31:0] NoTag = '1;
+  localparam logic [31:0] NeverOwned = 32'hFFFF_FFFE;  // owner slot 0, no owner since reset
 
   // JOB SLOTS
   int slot[int];  // tag to the table slot read from JOB_LAST after its push
@@ -18,6 +20,8 @@ class tb_readback;
   int latency_max;
   longint latency_histogram[int];
   longint read_cycles[$];  // AR cycle of every timed read of the phase
+  int races;
+  int races_same_cycle;
   int phase = -1;
 
   // REMEMBERED WORDS
@@ -55,6 +59,7 @@ class tb_readback;
       "CTX_STATE": ctx_state(command.arg0, int'(command.arg1), command.arg2);
       "CTX_WATCH": ctx_watch(command.arg0, command.arg1, command.arg2);
       "CTX_REFERENCE": set_reference(command.arg0);
+      "CTX_RACE": ctx_race(command.arg0, command.arg1);
       "READBACK_REACH": reach(int'(command.arg0));
       default: fail($sformatf("readback: command %s not known", command.op));
     endcase
@@ -78,10 +83,11 @@ class tb_readback;
 
   // TIMED READ
   // Every read of CTX_DATA and CTX_STATE must raise RVALID within the fetch limit of its AR handshake.
-  task automatic timed_read(logic [11:0] address, output logic [31:0] data, input string what);
+  task automatic timed_read(logic [11:0] address, output logic [31:0] data, input string what,
+                            input int ar_delay = -1);
     logic [1:0] response;
     int latency;
-    host.read(address, data, response);
+    host.read(address, data, response, ar_delay);
     latency = int'(host.first_rvalid_cycle - host.last_ar_cycle);
     reads++;
     latency_sum += longint'(latency);
@@ -98,43 +104,39 @@ class tb_readback;
     logic [31:0] data;
     host.write_check(REG_CTX_ADDR, address);
     timed_read(REG_CTX_DATA, data, {"CTX_DATA of ", where(address)});
-    if (mask == 0) unchecked_reads++;
-    else begin
-      expected_value[address] = expected;
-      expected_mask[address] = mask;
-    end
+    expected_value[address] = expected;
+    expected_mask[address] = mask;
     if ((data & mask) !== (expected & mask))
       fail($sformatf("readback: CTX_DATA of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", where(address), data,
                      expected, mask));
   endtask
 
   // STATE AND OWNER
-  // CTX_STATE and field 15 word 0 give the same word. The owner of a FREE context is not specified.
-  function automatic logic [31:0] owner_mask(int state, logic [31:0] tag);
-    return (state == CTX_FREE || tag == '1) ? 32'hFE00_FFFF : 32'hFFFF_FFFF;
+  // CTX_STATE and field 15 word 0 give the same word. A FREE context shows its last owner, or slot 0 when it has
+  // had none since reset.
+  function automatic bit owner_known(logic [31:0] tag);
+    if (tag == NeverOwned || slot.exists(int'(tag))) return 1;
+    fail($sformatf("readback: tag %0d has no recorded slot", tag));
+    return 0;
+  endfunction
+
+  function automatic int owner_slot(logic [31:0] tag);
+    return tag == NeverOwned ? 0 : slot[int'(tag)];
   endfunction
 
   task automatic ctx_state(logic [31:0] address, int state, logic [31:0] tag);
     logic [31:0] base = address & 32'h0000_03FF;
-    logic [31:0] expected = 32'(state);
-    logic [31:0] mask = owner_mask(state, tag);
+    logic [31:0] expected;
     logic [31:0] value;
-    if (tag != '1) begin
-      if (!slot.exists(int'(tag))) begin
-        fail($sformatf("readback: tag %0d has no recorded slot", tag));
-        return;
-      end
-      expected |= 32'(slot[int'(tag)]) << 16;
-    end
+    if (!owner_known(tag)) return;
+    expected = 32'(state) | (32'(owner_slot(tag)) << 16);
     host.write_check(REG_CTX_ADDR, base | (32'(15) << 12));
     timed_read(REG_CTX_STATE, value, {"CTX_STATE of ", context_name(base)});
-    if ((value & mask) !== (expected & mask))
-      fail($sformatf("readback: CTX_STATE of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", context_name(base),
-                     value, expected, mask));
+    if (value !== expected)
+      fail($sformatf("readback: CTX_STATE of %s gave 0x%08h, expected 0x%08h", context_name(base), value, expected));
     timed_read(REG_CTX_DATA, value, {"CTX_DATA of ", where(base | (32'(15) << 12))});
-    if ((value & mask) !== (expected & mask))
-      fail($sformatf("readback: field 15 of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", context_name(base),
-                     value, expected, mask));
+    if (value !== expected)
+      fail($sformatf("readback: field 15 of %s gave 0x%08h, expected 0x%08h", context_name(base), value, expected));
   endtask
 
   task automatic ctx_ready(logic [31:0] address);
@@ -169,33 +171,28 @@ class tb_readback;
     longint start = sys.cycle;
     logic [31:0] base = address & 32'h0000_03FF;
 
-    if (from_tag != '1) begin
+    if (from_tag != NoTag) begin
       step_state = '{CTX_BUSY, CTX_READY};
       step_tag = '{from_tag, from_tag};
     end
     step_state.push_back(CTX_FREE);
-    step_tag.push_back('1);
+    step_tag.push_back(from_tag != NoTag ? from_tag : NeverOwned);
     required = step_state.size() - 1;
-    if (to_tag != '1) begin
+    if (to_tag != NoTag) begin
       step_state.push_back(CTX_BUSY);
       step_tag.push_back(to_tag);
       required = step_state.size() - 1;
       step_state.push_back(CTX_READY);
       step_tag.push_back(to_tag);
     end
-    foreach (step_tag[i])
-      if (step_tag[i] != '1 && !slot.exists(int'(step_tag[i]))) begin
-        fail($sformatf("readback: tag %0d has no recorded slot", step_tag[i]));
-        return;
-      end
+    foreach (step_tag[i]) if (!owner_known(step_tag[i])) return;
 
     while (position < step_state.size() - 1) begin
       int found = -1;
       host.write_check(REG_CTX_ADDR, base | (32'(15) << 12));
       timed_read(REG_CTX_STATE, value, {"CTX_STATE of ", context_name(base)});
       for (int i = (position < 0 ? 0 : position); i < step_state.size(); i++)
-        if (int'(value[1:0]) == step_state[i]
-            && (step_tag[i] == '1 || int'(value[24:16]) == slot[int'(step_tag[i])])) begin
+        if (int'(value[1:0]) == step_state[i] && int'(value[24:16]) == owner_slot(step_tag[i])) begin
           found = i;
           break;
         end
@@ -209,7 +206,7 @@ class tb_readback;
                        host.last_ar_cycle));
       position = found;
       if (position == required) seen_required = 1;
-      if (to_tag != '1 && position == required) begin
+      if (to_tag != NoTag && position == required) begin
         busy_polls++;
         busy_reads(base, slot[int'(to_tag)]);
       end
@@ -221,7 +218,8 @@ class tb_readback;
     end
     if (!seen_required)
       fail($sformatf("readback: the watch of %s never saw state %0d", context_name(base), step_state[required]));
-    else if (to_tag != '1) note($sformatf("readback: %s read while BUSY on %0d polls", context_name(base), busy_polls));
+    else if (to_tag != NoTag)
+      note($sformatf("readback: %s read while BUSY on %0d polls", context_name(base), busy_polls));
   endtask
 
   task automatic busy_reads(logic [31:0] base, int owner);
@@ -261,6 +259,39 @@ class tb_readback;
     end
     for (int i = 0; i < 8 && i < words.size(); i++) reference.push_back(words[i * words.size() / 8]);
   endfunction
+
+  // CTX_ADDR WRITE AGAINST A CTX_DATA READ
+  // The fetch takes CTX_ADDR as it stands after the AR handshake, so a write accepted in the same cycle as the
+  // read, or before it, applies. Each pair runs with the write ahead by a cycle, together, and behind by a cycle.
+  task automatic ctx_race(logic [31:0] old_address, logic [31:0] new_address);
+    if (!expected_value.exists(old_address) || !expected_value.exists(new_address)) begin
+      fail($sformatf("readback: race between %s and %s, which were never read", where(old_address),
+                     where(new_address)));
+      return;
+    end
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic [31:0] data;
+      logic [31:0] want;
+      logic [1:0] write_response;
+      bit applies;
+      host.write_check(REG_CTX_ADDR, old_address);
+      repeat (2) @(posedge sys.clk);
+      fork
+        host.write(REG_CTX_ADDR, new_address, 4'hF, write_response, offset > 0 ? offset : 0, offset > 0 ? offset : 0);
+        timed_read(REG_CTX_DATA, data, {"CTX_DATA raced by a CTX_ADDR write, ", where(new_address)},
+                   offset < 0 ? -offset : 0);
+      join
+      applies = host.last_write_accept_cycle <= host.last_ar_cycle;
+      want = applies ? expected_value[new_address] : expected_value[old_address];
+      races++;
+      if (host.last_write_accept_cycle == host.last_ar_cycle) races_same_cycle++;
+      if (write_response !== RESP_OKAY) fail($sformatf("readback: raced CTX_ADDR write answered %b", write_response));
+      if (data !== want)
+        fail($sformatf({"readback: CTX_DATA read at cycle %0d with a CTX_ADDR write accepted at cycle %0d gave ",
+                        "0x%08h, expected 0x%08h of %s"}, host.last_ar_cycle, host.last_write_accept_cycle, data,
+                       want, where(applies ? new_address : old_address)));
+    end
+  endtask
 
   // STREAM HOLDS
   // The source presents nothing new once the beats of the phase reach the target. The check is made at the
@@ -326,6 +357,7 @@ class tb_readback;
     $display("FIGURE readback_unchecked_reads=%0d", unchecked_reads);
     $display("FIGURE readback_latency_max_cycles=%0d", latency_max);
     $display("FIGURE readback_latency_mean_cycles=%.2f", real'(latency_sum) / real'(reads));
+    if (races > 0) $display("FIGURE readback_races=%0d same_cycle=%0d", races, races_same_cycle);
     foreach (latency_histogram[cycles])
       note($sformatf("readback: %0d reads took %0d cycles", latency_histogram[cycles], cycles));
   endfunction
