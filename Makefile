@@ -37,6 +37,7 @@ SEED ?= 1
 TEST_TIMEOUT ?= 600
 RESULTS_DIR := $(BUILD_DIR)/results
 SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
+KNOWN_FAILING :=
 
 include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
@@ -122,13 +123,19 @@ synth-%:
 	@grep -Eq '$(SYNTH_TIMING_MET)' $(BUILD_DIR)/synth/$*/synth.log || { echo "synth $*: clock missed, see timing.rpt"; exit 1; }
 
 # TESTS
-# Lint, elab and every test leave $(RESULTS_DIR)/NAME.pass or NAME.fail, and test fails unless all of TESTS passed.
+# Lint, elab and every test leave $(RESULTS_DIR)/NAME.pass or NAME.fail, or NAME.known for a failed test of
+# KNOWN_FAILING, and test fails unless every other test of TESTS passed.
 test: $(TESTS:%=run-%)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for name in $(TESTS); do \
-	  if [ -f $(RESULTS_DIR)/$$name.pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  if [ -f $(RESULTS_DIR)/$$name.pass ]; then passed=$$((passed + 1)); \
+	  elif [ -f $(RESULTS_DIR)/$$name.known ]; then known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
-	echo "test: $$passed passed, $$failed failed"; \
+	for name in $(filter $(KNOWN_FAILING),$(TESTS)); do \
+	  [ ! -f $(RESULTS_DIR)/$$name.pass ] || echo "test: $$name passes and can leave KNOWN_FAILING"; \
+	done; \
+	echo "test: $$passed passed, $$failed failed, $$known known failures"; \
 	[ $(words $(TESTS)) -gt 0 ] && [ $$failed -eq 0 ]
 
 # The bit-true model has its own tests, and the accuracy run compares it with the double-precision model.
@@ -191,11 +198,13 @@ build/unit_vectors/rotllr/count.hex: dv/unit/rotllr/rotllr_vectors.py $(wildcard
 # $(call run_test,NAME,TB_TOP,SOURCES)
 define run_test
 mkdir -p $(RESULTS_DIR) $(BUILD_DIR)/tests/$(1); \
-rm -f $(RESULTS_DIR)/$(1).pass $(RESULTS_DIR)/$(1).fail; \
+rm -f $(RESULTS_DIR)/$(1).pass $(RESULTS_DIR)/$(1).fail $(RESULTS_DIR)/$(1).known; \
 log=$(BUILD_DIR)/tests/$(1)/sim.log; \
 if timeout $(TEST_TIMEOUT) $(call sim_run,$(2),$(SEED),$(3)) > $$log 2>&1 \
   && grep -q '^TEST PASSED' $$log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log; then \
   touch $(RESULTS_DIR)/$(1).pass; echo "PASS $(1)"; grep -E '^FIGURE' $$log || true; \
+elif [ -n "$(filter $(1),$(KNOWN_FAILING))" ]; then \
+  touch $(RESULTS_DIR)/$(1).known; echo "KNOWN FAIL $(1) (KNOWN_FAILING), see $$log"; tail -n 20 $$log; \
 else \
   touch $(RESULTS_DIR)/$(1).fail; echo "FAIL $(1), see $$log"; tail -n 20 $$log; \
 fi

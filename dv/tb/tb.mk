@@ -28,11 +28,18 @@ TB_LR_TESTS := $(TB_LR_CASES) prep_paced
 # CONTEXT READBACK
 # Every build reads whole contexts back, because T, T^-1 and the reduction status read differently without the
 # reduction. The build without it also reads during detection, because the context store loads no transform
-# memory there. Reads of BUSY and refilled contexts run on the full build only.
-TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy
+# memory there. Reads of BUSY and refilled contexts, and CTX_DATA reads raced by CTX_ADDR writes, run on the
+# full build only.
+TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readback_race
 TB_READBACK_full := $(TB_READBACK_CASES)
 TB_READBACK_nolr := ctx_readback ctx_readback_loads
 TB_READBACK_noiter := ctx_readback
+
+# KNOWN FAILURES
+# A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
+# known issue of the README. ctx_readback_race: a CTX_DATA read accepted in the same cycle as a CTX_ADDR write
+# returns the word of the old address, where the interface note applies the new one.
+KNOWN_FAILING += top_full_ctx_readback_race
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_full) throughput_full
