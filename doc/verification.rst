@@ -117,11 +117,14 @@ iter_soft_reset_store                  soft reset in the middle of a store and o
 lll_reset_prep                         rst_n and then a soft reset, each while a cap-heavy context is in
                                        preparation
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
-                                       swaps, CAP, OVERFLOW and DEGENERATE), then every context FREE
+                                       swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
+                                       contexts, then every context FREE with its last owner
 ctx_readback_loads                     two whole contexts read while an 8-layer job of 1,680 REs is detected,
                                        at least 300 reads during its output
 ctx_readback_busy                      reads of BUSY contexts in both banks and of a context whose bank is
                                        refilled by a later job, with the other bank re-read meanwhile
+ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write a cycle ahead, in the same cycle
+                                       and a cycle behind (a known failure, see below)
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
@@ -129,26 +132,25 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list holds ``top_full_ctx_readback_race``, whose ``CTX_DATA`` reads accepted in the same cycle as a ``CTX_ADDR`` write return the word of the old address.
+
 Context readback
 ----------------
 
-The model lays out a readback image of every context it prepares (``dv/model/tgl_model/readback.py``): the words of fields 0 to 5 as the register table of the interface note places them, with the values of the numerics note taken from the model's own final context. Without the reduction the image holds the identity for ``T`` and ``T^-1`` and 0 for the status, as the interface note states, whatever the model's context holds. Words inside a field's layout that hold no value (``nr[i][l]`` for ``i >= l``, words 3 to 15 of field 2) are expected as 0, and so are the unused bits of every word, with no sign extension. ``dv/model/tests/test_readback.py`` decodes the image back into the context, checks ``T T^-1 = I`` from the words alone and places every status flag.
+The model lays out a readback image of every context it prepares (``dv/model/tgl_model/readback.py``): the words of fields 0 to 5 as the register table of the interface note places them, with the values of the numerics note taken from the model's own final context, and 23 words that the table does not list (the first word past each field, word 4095 of each field, words 1 and 4095 of field 15, and word 0 of fields 6 to 14). Without the reduction the image holds the identity for ``T`` and ``T^-1`` and 0 for the status, as the interface note states, whatever the model's context holds. Words inside a field's layout that hold no value (``nr[i][l]`` for ``i >= l``, words 3 to 15 of field 2) and unlisted words are expected as 0, and so are the unused bits of every word, with no sign extension. ``dv/model/tests/test_readback.py`` decodes the image back into the context, checks ``T T^-1 = I`` from the words alone and places every status flag.
 
 A case asks for readback in a ``readback`` list of its phase, and the model turns it into host commands (``dv/tb/tb_readback.svh`` runs them):
 
-* after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show;
+* after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
-* an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 689 words of fields 0 to 5;
+* an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
+* a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write a cycle ahead, in the same cycle and a cycle behind. A write accepted in the cycle of the AR handshake or earlier must apply to the read;
 * after the phase every context it used must read FREE.
 
 Every read of ``CTX_DATA`` and ``CTX_STATE`` made this way must raise RVALID within 64 cycles of its AR handshake and answer OKAY. The testbench prints the longest time and a histogram.
 
-Some values are not checked, because the interface note does not give them:
-
-* the permutation word (field 2, word 0), whose packing is not given. It is read, and only its response and fetch time are checked;
-* every word of a BUSY context except field 15, since the store returns whatever it holds. These are read in the same way;
-* the owner of a FREE context. The data of a FREE context, words beyond a field's layout and fields 6 to 14 are not read at all.
+A BUSY or FREE context returns whatever the store holds. The words of a BUSY context other than field 15 are read for their response and fetch time only, and no test reads the data of a FREE context.
 
 Formal proofs
 -------------
@@ -209,5 +211,4 @@ Not covered
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
 * The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
-* No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 7059ff0), so the limit is checked but its worst case is not provoked.
-* A ``CTX_DATA`` read accepted in the same cycle as a ``CTX_ADDR`` write, for which the interface note gives no order.
+* No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 16d657e), so the limit is checked but its worst case is not provoked.
