@@ -24,11 +24,27 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 # throughput_full, the figure of the default build, and the build without the iterative pass takes
 # throughput, whose four jobs alternate banks while reduction lengthens context preparation.
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
+
+# CONTEXT READBACK
+# Every build reads whole contexts back, because T, T^-1 and the reduction status read differently without the
+# reduction. The build without it also reads during detection, because the context store loads no transform
+# memory there. Reads of BUSY and refilled contexts, and CTX_DATA reads raced by CTX_ADDR writes, run on the
+# full build only.
+TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readback_race
+TB_READBACK_full := $(TB_READBACK_CASES)
+TB_READBACK_nolr := ctx_readback ctx_readback_loads
+TB_READBACK_noiter := ctx_readback
+
+# KNOWN FAILURES
+# A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
+# known issue of the README. ctx_readback_race: a CTX_DATA read accepted in the same cycle as a CTX_ADDR write
+# returns the word of the old address, where the interface note applies the new one.
+KNOWN_FAILING += top_full_ctx_readback_race
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
-TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) throughput_full
-TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES)
-TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) throughput
+TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_full) throughput_full
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES) $(TB_READBACK_nolr)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) $(TB_READBACK_noiter) throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
@@ -68,7 +84,8 @@ $(foreach build,$(BUILD_NAMES),$(eval $(call tb_build_rules,$(build))))
 run-top_%:
 	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
 
-TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced
+TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced \
+  $(TB_READBACK_CASES)
 $(foreach test,$(TB_CASE_TESTS),\
   $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
   $(foreach build,$(BUILD_NAMES),\
@@ -76,7 +93,7 @@ $(foreach test,$(TB_CASE_TESTS),\
 
 .PHONY: tb-cases tb-verilator throughput-carrier
 tb-cases: $(foreach build,$(BUILDS),$(patsubst %,$(call tb_case_out,$(build))/%/host.txt,\
-  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES),$(TOP_TESTS_$(build)))))
+  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES) $(TB_READBACK_CASES),$(TOP_TESTS_$(build)))))
 
 # FULL CARRIER
 # Two slots at 273 PRBs with a matrix every 336 cycles. The run is too long for CI.
