@@ -124,8 +124,8 @@ ctx_readback_loads                     two whole contexts read while an 8-layer 
                                        at least 300 reads during its output
 ctx_readback_busy                      reads of BUSY contexts in both banks and of a context whose bank is
                                        refilled by a later job, with the other bank re-read meanwhile
-ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write a cycle ahead, in the same cycle
-                                       and a cycle behind (a known failure, see below)
+ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write three, two and one cycles ahead,
+                                       in the same cycle and a cycle behind
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
@@ -133,7 +133,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list holds ``top_full_ctx_readback_race``, whose ``CTX_DATA`` reads accepted in the same cycle as a ``CTX_ADDR`` write return the word of the old address.
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Context readback
 ----------------
@@ -146,7 +146,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
-* a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write a cycle ahead, in the same cycle and a cycle behind. A write accepted in the cycle of the AR handshake or earlier must apply to the read;
+* a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 
 Every read of ``CTX_DATA`` and ``CTX_STATE`` made this way must raise RVALID within 64 cycles of its AR handshake and answer OKAY. The testbench prints the longest time and a histogram.

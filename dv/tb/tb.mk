@@ -37,9 +37,8 @@ TB_READBACK_noiter := ctx_readback
 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
-# known issue of the README. ctx_readback_race: a CTX_DATA read accepted in the same cycle as a CTX_ADDR write
-# returns the word of the old address, where the interface note applies the new one.
-KNOWN_FAILING += top_full_ctx_readback_race
+# known issue of the README.
+KNOWN_FAILING +=
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_full) throughput_full

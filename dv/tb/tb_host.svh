@@ -12,6 +12,7 @@ class tb_host;
   longint last_b_cycle;
   longint last_write_accept_cycle;  // both address and data taken
   longint last_ar_cycle;
+  longint last_response_cycle;  // first cycle of BVALID
   longint last_r_cycle;
   longint first_rvalid_cycle;  // of the last read, for the readback fetch time
   logic [31:0] shadow[3];  // JOB_PRB, JOB_CFG and JOB_TAG as last written
@@ -88,9 +89,11 @@ class tb_host;
     // RESPONSE
     cycles = 0;
     vif.bready <= (b_delay == 0);
+    last_response_cycle = -1;
     forever begin
       @(posedge vif.clk);
       if (!write_busy) return;
+      if (vif.bvalid && last_response_cycle < 0) last_response_cycle = sys.cycle;
       if (vif.bvalid && vif.bready) break;
       if (++cycles >= b_delay) vif.bready <= 1;
       if (cycles > timeout) begin

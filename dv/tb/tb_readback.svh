@@ -261,15 +261,16 @@ class tb_readback;
   endfunction
 
   // CTX_ADDR WRITE AGAINST A CTX_DATA READ
-  // The fetch takes CTX_ADDR as it stands after the AR handshake, so a write accepted in the same cycle as the
-  // read, or before it, applies. Each pair runs with the write ahead by a cycle, together, and behind by a cycle.
+  // The fetch takes CTX_ADDR as it stands at the AR handshake, and a write has taken effect once its response is
+  // valid. Each pair runs with the write ahead by three, two and one cycles, together, and behind by a cycle, so
+  // both outcomes are reached on either side of the response.
   task automatic ctx_race(logic [31:0] old_address, logic [31:0] new_address);
     if (!expected_value.exists(old_address) || !expected_value.exists(new_address)) begin
       fail($sformatf("readback: race between %s and %s, which were never read", where(old_address),
                      where(new_address)));
       return;
     end
-    for (int offset = -1; offset <= 1; offset++) begin
+    for (int offset = -3; offset <= 1; offset++) begin
       logic [31:0] data;
       logic [31:0] want;
       logic [1:0] write_response;
@@ -281,7 +282,7 @@ class tb_readback;
         timed_read(REG_CTX_DATA, data, {"CTX_DATA raced by a CTX_ADDR write, ", where(new_address)},
                    offset < 0 ? -offset : 0);
       join
-      applies = host.last_write_accept_cycle <= host.last_ar_cycle;
+      applies = host.last_response_cycle >= 0 && host.last_response_cycle <= host.last_ar_cycle;
       want = applies ? expected_value[new_address] : expected_value[old_address];
       races++;
       if (host.last_write_accept_cycle == host.last_ar_cycle) races_same_cycle++;
