@@ -1,7 +1,10 @@
 // Rotation of each RE into the scaled lattice and its initial SIC centers.
 module tgl_rot
   import tgl_pkg::*;
-(
+#(
+    parameter int ROWS = MAX_LEVELS,  // real rows of Q, one center each
+    parameter int ROWS_PER_GROUP = 4  // row datapaths
+) (
     input logic                  clk,
     input logic                  rst_n,
           tgl_ctl_if.unit        ctl,
@@ -12,10 +15,8 @@ module tgl_rot
 
   // SIZES AND WIDTHS
   localparam int ENTRIES = 2;
-  localparam int ROWS = MAX_LEVELS;
   localparam int ROW_W = $clog2(ROWS);
   localparam int COLUMNS = 2 * MAX_PORTS;
-  localparam int ROWS_PER_GROUP = 4;
   localparam int GROUPS = ROWS / ROWS_PER_GROUP;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int QUADS = COLUMNS / 4;  // groups of four products per row
@@ -36,6 +37,10 @@ module tgl_rot
 
   if (ROT_LAT != PIPE_DEPTH) begin : g_latency_error
     $error("tgl_rot: pipeline depth %0d differs from ROT_LAT %0d", PIPE_DEPTH, ROT_LAT);
+  end
+
+  if (ROWS > MAX_LEVELS || GROUPS < 2 || GROUPS * ROWS_PER_GROUP != ROWS) begin : g_rows_error
+    $error("tgl_rot: %0d rows do not split into groups of %0d", ROWS, ROWS_PER_GROUP);
   end
 
   typedef logic signed [DATA_W-1:0] word_t;
@@ -64,33 +69,37 @@ module tgl_rot
     return value[DATA_W-1:0];
   endfunction
 
+  function automatic logic [ROW_W-1:0] row_index(input logic [GROUP_W-1:0] group, input int lane);
+    return ROW_W'(int'(group) * ROWS_PER_GROUP + lane);
+  endfunction
+
   // CONSUMER CACHE
   // Each entry is its own register file, because the products read four full rows a cycle. The
   // rows are a packed array so that synthesis keeps them in flops rather than a memory.
   qrow_t [ROWS_PER_GROUP-1:0]              entry_rows  [ENTRIES];
-  logic  [    MAX_LEVELS-1:0][ DATA_W-1:0] entry_disp  [ENTRIES];
-  logic  [    MAX_LEVELS-1:0][RECIP_W-1:0] entry_recip [ENTRIES];
+  logic  [          ROWS-1:0][ DATA_W-1:0] entry_disp  [ENTRIES];
+  logic  [          ROWS-1:0][RECIP_W-1:0] entry_recip [ENTRIES];
   logic  [       GROUP_W-1:0]              issue_group;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_cache
     qrow_t [ROWS-1:0] qrow;
-    logic [MAX_LEVELS-1:0][DATA_W-1:0] disp;
-    logic [MAX_LEVELS-1:0][RECIP_W-1:0] recip;
+    logic [ROWS-1:0][DATA_W-1:0] disp;
+    logic [ROWS-1:0][RECIP_W-1:0] recip;
 
     always_ff @(posedge clk) begin
       if (rot_ld.valid && rot_ld.entry == 1'(e)) begin
         if (rot_ld.beat < BEAT_W'(ROWS)) begin
           qrow[rot_ld.beat[ROW_W-1:0]] <= rot_ld.data[COLUMNS*DATA_W-1:0];
         end else if (rot_ld.beat == BEAT_W'(ROT_BEAT_RECIP)) begin
-          recip <= rot_ld.data[MAX_LEVELS*RECIP_W-1:0];
+          recip <= rot_ld.data[ROWS*RECIP_W-1:0];
         end else if (rot_ld.beat == BEAT_W'(ROT_BEAT_DISP)) begin
-          disp <= rot_ld.data[MAX_LEVELS*DATA_W-1:0];
+          disp <= rot_ld.data[ROWS*DATA_W-1:0];
         end
       end
     end
 
     for (genvar r = 0; r < ROWS_PER_GROUP; r++) begin : g_read
-      assign entry_rows[e][r] = qrow[{issue_group, 2'(r)}];
+      assign entry_rows[e][r] = qrow[row_index(issue_group, r)];
     end
 
     assign entry_disp[e]  = disp;
@@ -114,7 +123,7 @@ module tgl_rot
     end
   end
 
-  // Row groups issue top rows first, one group of four real rows a cycle.
+  // Row groups issue top rows first, one group a cycle.
   tag_t issue_tag;
   logic issue_valid;
 
@@ -214,7 +223,7 @@ module tgl_rot
 
   // STAGE 6: ROUNDING AND HALF DISPLACEMENT
   // The rounding bit enters the displacement add as a carry.
-  logic  [MAX_LEVELS-1:0][DATA_W-1:0] disp_read;
+  logic  [      ROWS-1:0][DATA_W-1:0] disp_read;
   word_t                              yhat      [ROWS_PER_GROUP];
 
   assign disp_read = entry_disp[stage_tag[5].entry];
@@ -222,13 +231,13 @@ module tgl_rot
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       yhat[r] <= sat_yhat(YHAT_SUM_W'(signed'(scaled[r][SCALED_W-1:SCALE_SHIFT]))
-          + YHAT_SUM_W'(word_t'(disp_read[{stage_tag[5].group, 2'(r)}]) >>> 1)
+          + YHAT_SUM_W'(word_t'(disp_read[row_index(stage_tag[5].group, r)]) >>> 1)
           + YHAT_SUM_W'(signed'({1'b0, scaled[r][SCALE_SHIFT-1]})));
     end
   end
 
   // STAGE 7: RECIPROCAL OF THE DIAGONAL
-  logic        [MAX_LEVELS-1:0][RECIP_W-1:0] recip_read;
+  logic        [      ROWS-1:0][RECIP_W-1:0] recip_read;
   logic signed [   CPROD_W-1:0]              center_prod[ROWS_PER_GROUP];
 
   assign recip_read = entry_recip[stage_tag[6].entry];
@@ -236,12 +245,12 @@ module tgl_rot
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       center_prod[r] <= CPROD_W'(yhat[r])
-          * CPROD_W'(signed'({1'b0, recip_read[{stage_tag[6].group, 2'(r)}]}));
+          * CPROD_W'(signed'({1'b0, recip_read[row_index(stage_tag[6].group, r)]}));
     end
   end
 
   // STAGE 8: CENTERS
-  logic        [MAX_LEVELS-1:0][DATA_W-1:0] center_held;
+  logic        [      ROWS-1:0][DATA_W-1:0] center_held;
   logic signed [   CPROD_W-1:0]             center_bias;
 
   assign center_bias = CPROD_W'(1) <<< (RECIP_FRAC - 1);
@@ -249,7 +258,7 @@ module tgl_rot
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
       for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-        center_held[{stage_tag[7].group, 2'(r)}] <=
+        center_held[row_index(stage_tag[7].group, r)] <=
             sat_center(CROUND_W'((center_prod[r] + center_bias) >>> RECIP_FRAC));
       end
     end
@@ -272,6 +281,6 @@ module tgl_rot
   // OUTPUT
   assign ctr.valid  = valid_line[PIPE_DEPTH-1];
   assign ctr.sb     = sb_line[PIPE_DEPTH-1];
-  assign ctr.center = center_held;
+  assign ctr.center = (MAX_LEVELS * DATA_W)'(center_held);
 
 endmodule
