@@ -3,7 +3,8 @@ module tgl_llr
   import tgl_pkg::*;
 #(
     parameter bit LR_EN   = 1'b1,
-    parameter bit ITER_EN = 1'b1
+    parameter bit ITER_EN = 1'b1,
+    parameter int LAYERS  = MAX_LAYERS  // layers with a datapath, the others read as zero
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -20,6 +21,8 @@ module tgl_llr
   localparam int CANDS = CAND_PER_BEAT;
   localparam int SLOT_BITS = $clog2(MAX_K);
   localparam int BEAT_W = $clog2(LIST_BEATS);
+  localparam int LEVELS = 2 * LAYERS;
+  localparam int ENERGY_PARTS = LEVELS / 4;
   localparam int LABELS = 4;  // label bits per real dimension
   localparam int BITS = 2 * LABELS;  // bits per layer
   localparam int BACK_STAGES = 3;
@@ -55,9 +58,13 @@ module tgl_llr
     $error("tgl_llr: pipeline depth %0d differs from LLR_LAT %0d", PIPE_DEPTH, LLR_LAT);
   end
 
+  if (LAYERS < 2 || LAYERS > MAX_LAYERS || LAYERS % 2 != 0) begin : g_layers_error
+    $error("tgl_llr: %0d layers, expected an even count up to %0d", LAYERS, MAX_LAYERS);
+  end
+
   typedef logic signed [MPRIME_W-1:0] mprime_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
-  typedef logic [MAX_LEVELS-1:0][LABELS-1:0] labels_t;
+  typedef logic [LEVELS-1:0][LABELS-1:0] labels_t;
   typedef logic signed [LEVEL_BITS-1:0] level_t;
 
   // Per-beat pipeline tag
@@ -168,7 +175,7 @@ module tgl_llr
 
   // STAGES 0 TO 2: BACK-TRANSFORM
   logic [CANDS-1:0][MAX_LEVELS-1:0][  Z_W-1:0] in_z;
-  logic [CANDS-1:0][MAX_LEVELS-1:0][AMP_W-1:0] amplitude;
+  logic [CANDS-1:0][    LEVELS-1:0][AMP_W-1:0] amplitude;
 
   for (genvar c = 0; c < CANDS; c++) begin : g_z
     assign in_z[c] = cand.cand[c].z;
@@ -177,7 +184,8 @@ module tgl_llr
   if (LR_EN) begin : g_back
     tgl_llr_back #(
         .CANDS(CANDS),
-        .AMP_W(AMP_W)
+        .AMP_W(AMP_W),
+        .ROWS (LEVELS)
     ) u_back (
         .clk      (clk),
         .ld_valid (llr_ld.valid),
@@ -191,14 +199,14 @@ module tgl_llr
     );
   end else begin : g_direct
     // Without reduction x = z, delayed to the same stage as the back-transform.
-    logic [CANDS-1:0][MAX_LEVELS-1:0][AMP_W-1:0] amp_line[BACK_STAGES];
+    logic [CANDS-1:0][LEVELS-1:0][AMP_W-1:0] amp_line[BACK_STAGES];
     logic unused_load;
 
     assign unused_load = ^llr_ld.data[PREP_W-1:BASE_W];
 
     always_ff @(posedge clk) begin
       for (int c = 0; c < CANDS; c++) begin
-        for (int i = 0; i < MAX_LEVELS; i++) begin
+        for (int i = 0; i < LEVELS; i++) begin
           amp_line[0][c][i] <= AMP_W'(2 * int'(signed'(in_z[c][i])) - 1);
         end
       end
@@ -210,14 +218,14 @@ module tgl_llr
 
   // STAGE 3: SQUARES AND LABELS
   mod_e               square_modulation;
-  logic    [SQ_W-1:0] square            [CANDS] [MAX_LEVELS];
+  logic    [SQ_W-1:0] square            [CANDS] [LEVELS];
   labels_t            level_label       [CANDS];
 
   assign square_modulation = tag[SQUARE_STAGE-1].modulation;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < LEVELS; i++) begin
         if (LAYER_W'(i / 2) < tag[SQUARE_STAGE-1].layers) begin
           square[c][i] <= level_square(amplitude[c][i]);
         end else begin
@@ -248,11 +256,11 @@ module tgl_llr
   end
 
   // STAGE 4: SIXTEEN TO FOUR
-  logic [ENERGY_W-1:0] energy_part[CANDS][4];
+  logic [ENERGY_W-1:0] energy_part[CANDS][ENERGY_PARTS];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      for (int h = 0; h < 4; h++) begin
+      for (int h = 0; h < ENERGY_PARTS; h++) begin
         energy_part[c][h] <= ENERGY_W'(square[c][4*h]) + ENERGY_W'(square[c][4*h+1])
                            + ENERGY_W'(square[c][4*h+2]) + ENERGY_W'(square[c][4*h+3]);
       end
@@ -264,7 +272,10 @@ module tgl_llr
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      energy[c] <= energy_part[c][0] + energy_part[c][1] + energy_part[c][2] + energy_part[c][3];
+      logic [ENERGY_W-1:0] sum;
+      sum = '0;
+      for (int h = 0; h < ENERGY_PARTS; h++) sum = sum + energy_part[c][h];
+      energy[c] <= sum;
     end
   end
 
@@ -303,8 +314,8 @@ module tgl_llr
   // One compare of the two candidates serves every bit, and the scaled metric keeps the
   // order of m' because the scale is never negative.
   logic second_lower;
-  logic [1:0][MAX_LEVELS-1:0][LABELS-1:0] beat_has;  // [bit value] some candidate of the beat
-  logic [1:0][MAX_LEVELS-1:0][LABELS-1:0] beat_pick;  // [bit value] candidate 1 is the best
+  logic [1:0][LEVELS-1:0][LABELS-1:0] beat_has;  // [bit value] some candidate of the beat
+  logic [1:0][LEVELS-1:0][LABELS-1:0] beat_pick;  // [bit value] candidate 1 is the best
   mprime_t beat_mprime[CANDS];
   logic signed [PARTIAL_W-1:0] partial_low[CANDS];
   logic signed [PARTIAL_W-1:0] partial_high[CANDS];
@@ -313,7 +324,7 @@ module tgl_llr
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < 2; v++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < LEVELS; i++) begin
         for (int j = 0; j < LABELS; j++) begin
           logic qualify_0;
           logic qualify_1;
@@ -336,14 +347,14 @@ module tgl_llr
   // The minima and the scaled metrics are read two cycles after the last beat. The next
   // list's first beat overwrites them at the end of that cycle at the earliest, so one copy
   // is enough for lists four cycles apart.
-  logic    [          1:0][MAX_LEVELS-1:0][LABELS-1:0] min_has;
-  mprime_t                                             min_mprime [    2] [MAX_LEVELS][LABELS];
-  logic    [SLOT_BITS-1:0]                             min_slot   [    2] [MAX_LEVELS][LABELS];
+  logic    [          1:0][LEVELS-1:0][LABELS-1:0] min_has;
+  mprime_t                                         min_mprime [    2] [LEVELS][LABELS];
+  logic    [SLOT_BITS-1:0]                         min_slot   [    2] [LEVELS][LABELS];
   scaled_t                                             cand_scaled[MAX_K];
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < 2; v++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < LEVELS; i++) begin
         for (int j = 0; j < LABELS; j++) begin
           mprime_t offer;
           offer = beat_pick[v][i][j] ? beat_mprime[1] : beat_mprime[0];
@@ -394,8 +405,8 @@ module tgl_llr
   // Every ordered pair of candidates gets its clamped LLR, and the minima only select one. This
   // keeps the slot multiplexer out of the wide subtraction.
   logic        [    LLR_W-1:0]                             pair_llr   [MAX_K][     MAX_K];
-  logic        [          1:0][MAX_LEVELS-1:0][LABELS-1:0] final_has;
-  logic        [SLOT_BITS-1:0]                             final_slot [    2][MAX_LEVELS] [LABELS];
+  logic        [          1:0][LEVELS-1:0][LABELS-1:0] final_has;
+  logic        [SLOT_BITS-1:0]                         final_slot [    2][LEVELS] [LABELS];
   logic signed [   DIFF_W-1:0]                             round_bias;
 
   assign round_bias = DIFF_W'(1) <<< (LLR_SHIFT - 1);
@@ -418,7 +429,7 @@ module tgl_llr
   end
 
   // FINAL 2: CLAMPS AND MASKS
-  logic [MAX_LAYERS-1:0][BITS-1:0][LLR_W-1:0] llr_out;
+  logic [LAYERS-1:0][BITS-1:0][LLR_W-1:0] llr_out;
   logic [    PERM_W-1:0]                      perm_out;
   logic                                       error_out;
   logic                                       final_erasure;
@@ -432,7 +443,7 @@ module tgl_llr
   assign final_bits    = bits_per_symbol(sb_line[PIPE_DEPTH-2].modulation);
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_LAYERS; k++) begin
+    for (int k = 0; k < LAYERS; k++) begin
       for (int b = 0; b < BITS; b++) begin
         logic has_0;
         logic has_1;
@@ -464,7 +475,7 @@ module tgl_llr
 
   assign res.valid = valid_line[PIPE_DEPTH-1];
   assign res.perm  = perm_out;
-  assign res.llr   = llr_out;
+  assign res.llr   = (MAX_LAYERS * BITS * LLR_W)'(llr_out);
 
   // RELEASE
   assign rel.valid = res.valid && sb_line[PIPE_DEPTH-1].last_of_job;
@@ -487,7 +498,7 @@ module tgl_llr
     logic                                   store_erasure;
     logic    [    LAYER_W-1:0]              store_layers;
     logic    [      MAX_K-1:0]              store_valid;
-    logic    [      MAX_K-1:0][LABEL_W-1:0] store_bits;
+    logic    [      MAX_K-1:0][LAYERS*BITS-1:0] store_bits;
     logic    [      MAX_K-1:0][DELTA_W-1:0] store_delta;
     logic    [LLR_SCALE_W-1:0]              store_scale;
 
@@ -544,7 +555,7 @@ module tgl_llr
           if (!keep) store_delta[slot] <= '0;
           else if (delta[MPRIME_W:DELTA_W] != '0) store_delta[slot] <= '1;
           else store_delta[slot] <= delta[DELTA_W-1:0];
-          for (int k = 0; k < MAX_LAYERS; k++) begin
+          for (int k = 0; k < LAYERS; k++) begin
             for (int b = 0; b < BITS; b++) begin
               store_bits[slot][BITS*k+b] <= keep && LAYER_W'(k) < store_layers
                   && list_labels[slot][2*k+b%2][b/2];
@@ -560,7 +571,9 @@ module tgl_llr
     assign store.perm       = perm_out;
     assign store.scale      = store_scale;
     assign store.cand_valid = store_valid;
-    assign store.bits       = store_bits;
+    for (genvar slot = 0; slot < MAX_K; slot++) begin : g_bits
+      assign store.bits[slot] = LABEL_W'(store_bits[slot]);
+    end
     assign store.delta      = store_delta;
   end else begin : g_no_store
     assign store.valid      = 1'b0;

@@ -3,7 +3,8 @@ module tgl_llr_back
   import tgl_pkg::*;
 #(
     parameter int CANDS = CAND_PER_BEAT,
-    parameter int AMP_W = 20
+    parameter int AMP_W = 20,
+    parameter int ROWS  = MAX_LEVELS  // rows of T, one level of x each
 ) (
     input  logic                                          clk,
     input  logic                                          ld_valid,
@@ -13,12 +14,13 @@ module tgl_llr_back
     input  logic                                          in_entry,
     input  logic [LAYER_W-1:0]                            in_layers,
     input  logic [  CANDS-1:0][MAX_LEVELS-1:0][  Z_W-1:0] in_z,
-    output logic [  CANDS-1:0][MAX_LEVELS-1:0][AMP_W-1:0] amp
+    output logic [  CANDS-1:0][      ROWS-1:0][AMP_W-1:0] amp
 );
 
   // SIZES AND WIDTHS
   localparam int ENTRIES = 2;
   localparam int ROWS_PER_BEAT = 4;
+  localparam int ROW_BEATS = ROWS / ROWS_PER_BEAT;
   localparam int ROW_BITS = MAX_LEVELS * T_W;
   localparam int GROUPS = MAX_LEVELS / 4;
   localparam int PROD_W = T_W + Z_W;
@@ -26,16 +28,20 @@ module tgl_llr_back
 
   typedef logic [MAX_LEVELS-1:0][T_W-1:0] trow_t;
 
+  if (ROWS > MAX_LEVELS || ROWS % ROWS_PER_BEAT != 0 || ROW_BEATS >= LLR_LD_BEATS_LR) begin : g_rows_error
+    $error("tgl_llr_back: %0d rows do not fill whole load beats", ROWS);
+  end
+
   // T CACHE
   // Every row is read each cycle by both candidates, so the entries sit in flops.
-  trow_t [MAX_LEVELS-1:0] entry_t[ENTRIES];
-  trow_t [MAX_LEVELS-1:0] t_read;
+  trow_t [ROWS-1:0] entry_t[ENTRIES];
+  trow_t [ROWS-1:0] t_read;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_cache
-    trow_t [MAX_LEVELS-1:0] t_row;
+    trow_t [ROWS-1:0] t_row;
 
     always_ff @(posedge clk) begin
-      for (int b = 1; b < LLR_LD_BEATS_LR; b++) begin
+      for (int b = 1; b <= ROW_BEATS; b++) begin
         if (ld_valid && ld_entry == 1'(e) && ld_beat == 3'(b)) begin
           for (int i = 0; i < ROWS_PER_BEAT; i++) begin
             t_row[ROWS_PER_BEAT*(b-1)+i] <= ld_data[ROW_BITS*i+:ROW_BITS];
@@ -51,11 +57,11 @@ module tgl_llr_back
 
   // STAGE 1: PRODUCTS
   // Levels of unused layers carry no lattice integer, so their columns of T are dropped.
-  logic signed [PROD_W-1:0] prod[CANDS][MAX_LEVELS][MAX_LEVELS];
+  logic signed [PROD_W-1:0] prod[CANDS][ROWS][MAX_LEVELS];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < ROWS; i++) begin
         for (int j = 0; j < MAX_LEVELS; j++) begin
           if (LAYER_W'(j / 2) < in_layers) begin
             prod[c][i][j] <= PROD_W'(signed'(t_read[i][j])) * PROD_W'(signed'(in_z[c][j]));
@@ -68,11 +74,11 @@ module tgl_llr_back
   end
 
   // STAGE 2: SIXTEEN TO FOUR
-  logic signed [PART_W-1:0] part[CANDS][MAX_LEVELS][GROUPS];
+  logic signed [PART_W-1:0] part[CANDS][ROWS][GROUPS];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < ROWS; i++) begin
         for (int g = 0; g < GROUPS; g++) begin
           part[c][i][g] <= PART_W'(prod[c][i][4*g]) + PART_W'(prod[c][i][4*g+1])
                          + PART_W'(prod[c][i][4*g+2]) + PART_W'(prod[c][i][4*g+3]);
@@ -85,7 +91,7 @@ module tgl_llr_back
   // The -1 of 2x - 1 is a constant operand of the same adder tree.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
-      for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int i = 0; i < ROWS; i++) begin
         amp[c][i] <= ((AMP_W'(part[c][i][0]) + AMP_W'(part[c][i][1])
                      + AMP_W'(part[c][i][2]) + AMP_W'(part[c][i][3])) <<< 1) - AMP_W'(1);
       end
