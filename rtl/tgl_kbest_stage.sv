@@ -3,8 +3,9 @@ module tgl_kbest_stage
   import tgl_pkg::*;
   import tgl_kbest_pkg::*;
 #(
-    parameter int LEVEL = 15,
-    parameter bit ROOT  = 1'b0
+    parameter int LEVEL   = 15,
+    parameter bit ROOT    = 1'b0,
+    parameter int PARENTS = MAX_K  // parent lists per bank below the root
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +41,11 @@ module tgl_kbest_stage
   localparam int NEXT_LEVEL = HAS_NEXT ? LEVEL - 1 : 0;
   localparam int AFTER_LEVEL = HAS_AFTER ? LEVEL - 2 : 0;
   localparam int LOW_LEVELS = (LEVEL >= 3) ? LEVEL - 2 : 0;  // centers updated after selection
+  localparam int LISTS = ROOT ? 1 : PARENTS;
+
+  if (PARENTS < 1 || PARENTS > MAX_K) begin : g_parents_error
+    $error("tgl_kbest_stage: %0d parent lists, expected 1 to %0d", PARENTS, MAX_K);
+  end
 
   logic reset;
   assign reset = !rst_n || dp_reset;
@@ -366,7 +372,7 @@ module tgl_kbest_stage
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar p = 0; p < MAX_K; p++) begin : g_list
       // The root has a single parent, so its other lists are left out.
-      if (ROOT && p > 0) begin : g_absent
+      if (p >= LISTS) begin : g_absent
         assign list_head[b][p]  = '0;
         assign list_valid[b][p] = 1'b0;
         assign list_z[b][p]     = '0;
