@@ -80,3 +80,40 @@ PNR_PARAMS_gain_comp :=
 PNR_UTIL_gain_comp := 40
 PNR_MACROS_gain_comp :=
 PNR_RESET_OUTPUTS_gain_comp :=
+
+# DATAPATH UNITS
+# The rotation, the LLR unit, the back-transform and the inner tree stages are cut along copies of one
+# structure, and every word keeps its shipped width. The rotation keeps one of its four row datapaths
+# and four rows of Q, so a result still takes four issue cycles. The LLR unit keeps two of its eight
+# layers and leaves the back-transform to its own row, which keeps four rows of T and both candidates.
+# The tree stage keeps two of its eight parent lists per bank, with all eight children, the merge
+# network and every lower center of its level.
+PNR_UNITS += rot_lane llr llr_back kbest_mid
+
+# Rotation, one row datapath and four rows of Q
+PNR_TOP_rot_lane := tgl_rot
+PNR_PARAMS_rot_lane := ROWS=4 ROWS_PER_GROUP=1
+PNR_UTIL_rot_lane := 40
+PNR_MACROS_rot_lane :=
+PNR_RESET_OUTPUTS_rot_lane :=
+
+# LLRs and the candidate list of a store job, two layers, candidates taken without reduction
+PNR_TOP_llr := tgl_llr
+PNR_PARAMS_llr := LR_EN=0 LAYERS=2
+PNR_UTIL_llr := 40
+PNR_MACROS_llr :=
+PNR_RESET_OUTPUTS_llr :=
+
+# Back-transform, four rows of T for both candidates
+PNR_TOP_llr_back := tgl_llr_back
+PNR_PARAMS_llr_back := ROWS=4
+PNR_UTIL_llr_back := 40
+PNR_MACROS_llr_back :=
+PNR_RESET_OUTPUTS_llr_back :=
+
+# Tree search, inner stage at level 7 with two parent lists per bank
+PNR_TOP_kbest_mid := tgl_kbest_stage
+PNR_PARAMS_kbest_mid := LEVEL=7 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_mid := 40
+PNR_MACROS_kbest_mid :=
+PNR_RESET_OUTPUTS_kbest_mid :=
