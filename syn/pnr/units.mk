@@ -86,9 +86,11 @@ PNR_RESET_OUTPUTS_gain_comp :=
 # structure, and every word keeps its shipped width. The rotation keeps one of its four row datapaths
 # and four rows of Q, so a result still takes four issue cycles. The LLR unit keeps two of its eight
 # layers and leaves the back-transform to its own row, which keeps four rows of T and both candidates.
-# The tree stage keeps two of its eight parent lists per bank, with all eight children, the merge
-# network and every lower center of its level.
-PNR_UNITS += rot_lane llr llr_back kbest_mid
+# The tree stage keeps two of its eight parent lists per bank, with all eight children and every
+# lower center of its level, and its merge shrinks to two heads. The leaf stage holds the full merge
+# and the root stage every child and lower center at level 15. Levels 1 and 2 update no centers
+# after the selection, and level 1 has no level two below it, so they are laid out apart from level 7.
+PNR_UNITS += rot_lane llr llr_back kbest_mid kbest_l1 kbest_l2
 
 # Rotation, one row datapath and four rows of Q
 PNR_TOP_rot_lane := tgl_rot
@@ -97,7 +99,8 @@ PNR_UTIL_rot_lane := 40
 PNR_MACROS_rot_lane :=
 PNR_RESET_OUTPUTS_rot_lane :=
 
-# LLRs and the candidate list of a store job, two layers, candidates taken without reduction
+# LLRs and the candidate list of a store job, two layers, candidates taken without reduction. The
+# amplitudes are then 10 bits wide, where the builds with reduction carry 20.
 PNR_TOP_llr := tgl_llr
 PNR_PARAMS_llr := LR_EN=0 LAYERS=2
 PNR_UTIL_llr := 40
@@ -117,3 +120,17 @@ PNR_PARAMS_kbest_mid := LEVEL=7 ROOT=0 PARENTS=2
 PNR_UTIL_kbest_mid := 40
 PNR_MACROS_kbest_mid :=
 PNR_RESET_OUTPUTS_kbest_mid :=
+
+# Tree search, inner stage at level 2 with two parent lists per bank
+PNR_TOP_kbest_l2 := tgl_kbest_stage
+PNR_PARAMS_kbest_l2 := LEVEL=2 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_l2 := 40
+PNR_MACROS_kbest_l2 :=
+PNR_RESET_OUTPUTS_kbest_l2 :=
+
+# Tree search, inner stage at level 1 with two parent lists per bank
+PNR_TOP_kbest_l1 := tgl_kbest_stage
+PNR_PARAMS_kbest_l1 := LEVEL=1 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_l1 := 40
+PNR_MACROS_kbest_l1 :=
+PNR_RESET_OUTPUTS_kbest_l1 :=
