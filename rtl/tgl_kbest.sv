@@ -2,7 +2,9 @@
 module tgl_kbest
   import tgl_pkg::*;
   import tgl_kbest_pkg::*;
-(
+#(
+    parameter int LEVELS = MAX_LEVELS  // stages per lane, the root at level LEVELS - 1
+) (
     input logic                 clk,
     input logic                 rst_n,
           tgl_ctl_if.unit       ctl,
@@ -12,6 +14,10 @@ module tgl_kbest
 );
 
   localparam int BEAT_W = $clog2(LIST_BEATS);
+
+  if (LEVELS < 1 || LEVELS > MAX_LEVELS) begin : g_levels_error
+    $error("tgl_kbest: %0d stages per lane, expected 1 to %0d", LEVELS, MAX_LEVELS);
+  end
 
   logic reset;
   assign reset = !rst_n || ctl.dp_reset;
@@ -27,16 +33,16 @@ module tgl_kbest
   re_sb_t                         list_sb    [LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    kb_path_t path[MAX_LEVELS+1];
-    centers_t late[MAX_LEVELS+1];
-    re_sb_t   sb  [MAX_LEVELS+1];
+    kb_path_t path[LEVELS+1];
+    centers_t late[LEVELS+1];
+    re_sb_t   sb  [LEVELS+1];
 
     assign path[0] = '0;
     assign late[0] = '0;
     assign sb[0]   = ctr.sb;
 
-    for (genvar s = 0; s < MAX_LEVELS; s++) begin : g_stage
-      localparam int LEVEL = MAX_LEVELS - 1 - s;
+    for (genvar s = 0; s < LEVELS; s++) begin : g_stage
+      localparam int LEVEL = LEVELS - 1 - s;
       localparam int BELOW = (LEVEL > 0) ? LEVEL - 1 : 0;
       kb_bounds_t below_data;
 
@@ -75,11 +81,11 @@ module tgl_kbest
     re_sb_t                    collected_sb;
     cand_t                     incoming;
 
-    assign last_path = path[MAX_LEVELS];
+    assign last_path = path[LEVELS];
 
     logic unused_path;
     assign unused_path = ^{last_path.c_own, last_path.c_next, last_path.first_valid, last_path.first_z,
-                           last_path.first_offset, late[MAX_LEVELS]};
+                           last_path.first_offset, late[LEVELS]};
 
     always_comb begin
       incoming = '0;
@@ -112,7 +118,7 @@ module tgl_kbest
     always_ff @(posedge clk) begin
       if (last_path.start) begin
         collected[0] <= incoming;
-        collected_sb <= sb[MAX_LEVELS];
+        collected_sb <= sb[LEVELS];
       end else if (collect_busy && collect_slot != SLOT_IDX_W'(MAX_K - 1)) begin
         collected[collect_slot] <= incoming;
       end
