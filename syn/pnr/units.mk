@@ -90,7 +90,9 @@ PNR_RESET_OUTPUTS_gain_comp :=
 # lower center of its level, and its merge shrinks to two heads. The leaf stage holds the full merge
 # and the root stage every child and lower center at level 15. Levels 1 and 2 update no centers
 # after the selection, and level 1 has no level two below it, so they are laid out apart from level 7.
-PNR_UNITS += rot_lane llr llr_back kbest_mid kbest_l1 kbest_l2
+# The tree search keeps one stage per lane, a root at level 0, around its list collection and rejoin.
+# Only the level 0 integer of each candidate is then live, and the other fifteen are its copies.
+PNR_UNITS += rot_lane llr llr_back kbest_mid kbest_l1 kbest_l2 kbest_lanes
 
 # Rotation, one row datapath and four rows of Q
 PNR_TOP_rot_lane := tgl_rot
@@ -134,3 +136,10 @@ PNR_PARAMS_kbest_l1 := LEVEL=1 ROOT=0 PARENTS=2
 PNR_UTIL_kbest_l1 := 40
 PNR_MACROS_kbest_l1 :=
 PNR_RESET_OUTPUTS_kbest_l1 :=
+
+# Tree search lanes with one root stage each, the list collection and the rejoin
+PNR_TOP_kbest_lanes := tgl_kbest
+PNR_PARAMS_kbest_lanes := LEVELS=1
+PNR_UTIL_kbest_lanes := 40
+PNR_MACROS_kbest_lanes :=
+PNR_RESET_OUTPUTS_kbest_lanes :=
