@@ -183,9 +183,10 @@ module tgl_llr
 
   if (LR_EN) begin : g_back
     tgl_llr_back #(
-        .CANDS(CANDS),
-        .AMP_W(AMP_W),
-        .ROWS (LEVELS)
+        .CANDS  (CANDS),
+        .AMP_W  (AMP_W),
+        .ROWS   (LEVELS),
+        .COLUMNS(LEVELS)
     ) u_back (
         .clk      (clk),
         .ld_valid (llr_ld.valid),

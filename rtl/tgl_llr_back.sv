@@ -4,7 +4,8 @@ module tgl_llr_back
 #(
     parameter int CANDS = CAND_PER_BEAT,
     parameter int AMP_W = 20,
-    parameter int ROWS  = MAX_LEVELS  // rows of T, one level of x each
+    parameter int ROWS    = MAX_LEVELS,  // rows of T, one level of x each
+    parameter int COLUMNS = MAX_LEVELS   // columns of T, one lattice integer each
 ) (
     input  logic                                          clk,
     input  logic                                          ld_valid,
@@ -22,14 +23,18 @@ module tgl_llr_back
   localparam int ROWS_PER_BEAT = 4;
   localparam int ROW_BEATS = ROWS / ROWS_PER_BEAT;
   localparam int ROW_BITS = MAX_LEVELS * T_W;
-  localparam int GROUPS = MAX_LEVELS / 4;
+  localparam int GROUPS = COLUMNS / 4;
   localparam int PROD_W = T_W + Z_W;
   localparam int PART_W = PROD_W + 2;
 
-  typedef logic [MAX_LEVELS-1:0][T_W-1:0] trow_t;
+  typedef logic [COLUMNS-1:0][T_W-1:0] trow_t;
 
   if (ROWS > MAX_LEVELS || ROWS % ROWS_PER_BEAT != 0 || ROW_BEATS >= LLR_LD_BEATS_LR) begin : g_rows_error
     $error("tgl_llr_back: %0d rows do not fill whole load beats", ROWS);
+  end
+
+  if (COLUMNS > MAX_LEVELS || COLUMNS % 4 != 0) begin : g_columns_error
+    $error("tgl_llr_back: %0d columns do not split into groups of four", COLUMNS);
   end
 
   // T CACHE
@@ -44,7 +49,7 @@ module tgl_llr_back
       for (int b = 1; b <= ROW_BEATS; b++) begin
         if (ld_valid && ld_entry == 1'(e) && ld_beat == 3'(b)) begin
           for (int i = 0; i < ROWS_PER_BEAT; i++) begin
-            t_row[ROWS_PER_BEAT*(b-1)+i] <= ld_data[ROW_BITS*i+:ROW_BITS];
+            t_row[ROWS_PER_BEAT*(b-1)+i] <= ld_data[ROW_BITS*i+:COLUMNS*T_W];
           end
         end
       end
@@ -57,12 +62,12 @@ module tgl_llr_back
 
   // STAGE 1: PRODUCTS
   // Levels of unused layers carry no lattice integer, so their columns of T are dropped.
-  logic signed [PROD_W-1:0] prod[CANDS][ROWS][MAX_LEVELS];
+  logic signed [PROD_W-1:0] prod[CANDS][ROWS][COLUMNS];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
       for (int i = 0; i < ROWS; i++) begin
-        for (int j = 0; j < MAX_LEVELS; j++) begin
+        for (int j = 0; j < COLUMNS; j++) begin
           if (LAYER_W'(j / 2) < in_layers) begin
             prod[c][i][j] <= PROD_W'(signed'(t_read[i][j])) * PROD_W'(signed'(in_z[c][j]));
           end else begin
@@ -92,8 +97,10 @@ module tgl_llr_back
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDS; c++) begin
       for (int i = 0; i < ROWS; i++) begin
-        amp[c][i] <= ((AMP_W'(part[c][i][0]) + AMP_W'(part[c][i][1])
-                     + AMP_W'(part[c][i][2]) + AMP_W'(part[c][i][3])) <<< 1) - AMP_W'(1);
+        logic [AMP_W-1:0] sum;
+        sum = '0;
+        for (int g = 0; g < GROUPS; g++) sum = sum + AMP_W'(part[c][i][g]);
+        amp[c][i] <= (sum <<< 1) - AMP_W'(1);
       end
     end
   end
