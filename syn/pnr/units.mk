@@ -85,14 +85,16 @@ PNR_RESET_OUTPUTS_gain_comp :=
 # The rotation, the LLR unit, the back-transform and the inner tree stages are cut along copies of one
 # structure, and every word keeps its shipped width. The rotation keeps one of its four row datapaths
 # and four rows of Q, so a result still takes four issue cycles. The LLR unit keeps two of its eight
-# layers and leaves the back-transform to its own row, which keeps four rows of T and both candidates.
+# layers, once without reduction and with the store path, and once with reduction and its 20-bit
+# amplitudes, where the back-transform shrinks to four rows and four columns of T. The back-transform
+# on its own keeps four rows of T with all sixteen columns and both candidates.
 # The tree stage keeps two of its eight parent lists per bank, with all eight children and every
 # lower center of its level, and its merge shrinks to two heads. The leaf stage holds the full merge
 # and the root stage every child and lower center at level 15. Levels 1 and 2 update no centers
 # after the selection, and level 1 has no level two below it, so they are laid out apart from level 7.
 # The tree search keeps one stage per lane, a root at level 0, around its list collection and rejoin.
 # Only the level 0 integer of each candidate is then live, and the other fifteen are its copies.
-PNR_UNITS += rot_lane llr llr_back kbest_mid kbest_l1 kbest_l2 kbest_lanes
+PNR_UNITS += rot_lane llr llr_lr llr_back kbest_mid kbest_l1 kbest_l2 kbest_lanes
 
 # Rotation, one row datapath and four rows of Q
 PNR_TOP_rot_lane := tgl_rot
@@ -101,13 +103,19 @@ PNR_UTIL_rot_lane := 40
 PNR_MACROS_rot_lane :=
 PNR_RESET_OUTPUTS_rot_lane :=
 
-# LLRs and the candidate list of a store job, two layers, candidates taken without reduction. The
-# amplitudes are then 10 bits wide, where the builds with reduction carry 20.
+# LLRs and the candidate list of a store job, two layers, candidates taken without reduction
 PNR_TOP_llr := tgl_llr
 PNR_PARAMS_llr := LR_EN=0 LAYERS=2
 PNR_UTIL_llr := 40
 PNR_MACROS_llr :=
 PNR_RESET_OUTPUTS_llr :=
+
+# LLRs of two layers after the back-transform, without the store path
+PNR_TOP_llr_lr := tgl_llr
+PNR_PARAMS_llr_lr := LAYERS=2 ITER_EN=0
+PNR_UTIL_llr_lr := 40
+PNR_MACROS_llr_lr :=
+PNR_RESET_OUTPUTS_llr_lr :=
 
 # Back-transform, four rows of T for both candidates
 PNR_TOP_llr_back := tgl_llr_back
@@ -137,9 +145,10 @@ PNR_UTIL_kbest_l1 := 40
 PNR_MACROS_kbest_l1 :=
 PNR_RESET_OUTPUTS_kbest_l1 :=
 
-# Tree search lanes with one root stage each, the list collection and the rejoin
+# Tree search lanes with one root stage each, the list collection and the rejoin. The unit has over
+# 5,000 ports, which need a die about 1.2 times as wide as 40 % utilization gives.
 PNR_TOP_kbest_lanes := tgl_kbest
 PNR_PARAMS_kbest_lanes := LEVELS=1
-PNR_UTIL_kbest_lanes := 40
+PNR_UTIL_kbest_lanes := 25
 PNR_MACROS_kbest_lanes :=
 PNR_RESET_OUTPUTS_kbest_lanes :=
