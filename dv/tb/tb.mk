@@ -32,6 +32,14 @@ TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
+# PREPARATION UNDER LOADS AND FULL CREDITS
+# prep_loaded times every context against the limit while detection loads the other bank (about three minutes,
+# on the full build only), and credits_full replays random_mixed_b with m_llr held until every credit sits in
+# egress.
+TB_LOAD_TESTS := prep_loaded credits_full
+TB_CASE_OF_credits_full := random_mixed_b
+TOP_TESTS_full += $(TB_LOAD_TESTS)
+
 TB_MODEL_SOURCES := $(wildcard $(TB_MODEL_DIR)/tgl_model/*.py)
 # $(call tb_case_out,BUILD)
 tb_case_out = $(or $(BUILD_DIR),build)/tb/$(1)/cases
@@ -68,7 +76,8 @@ $(foreach build,$(BUILD_NAMES),$(eval $(call tb_build_rules,$(build))))
 run-top_%:
 	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
 
-TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced
+TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced \
+  $(TB_LOAD_TESTS)
 $(foreach test,$(TB_CASE_TESTS),\
   $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
   $(foreach build,$(BUILD_NAMES),\

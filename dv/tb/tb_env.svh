@@ -23,6 +23,7 @@ class tb_env;
   job_cg job_coverage = new();
   real throughput_mres;
   int ch_matrix_period;  // release one matrix per this many cycles, 0 for no pacing
+  bit ch_bank_wait;  // hold a job's matrices until the earlier job on its contexts has left m_llr
   longint done_timeout = 400000;
 
   // RESET CHECKS
@@ -424,7 +425,11 @@ class tb_env;
     tcase.beats_of_phase(phase, 1, beats);
     re.add(beats);
     re.stalled = measure_latency;
-    if (ch_matrix_period > 0)
+    if (ch_bank_wait)
+      fork
+        pace_by_bank();
+      join_none
+    else if (ch_matrix_period > 0)
       fork
         pace_matrices();
       join_none
@@ -494,6 +499,59 @@ class tb_env;
     note($sformatf("s_ch pacing: %0d matrices at %0d cycles, %0d held, the longest by %0d cycles (matrix %0d)",
                    ch.tlast_cycles.size(), ch_matrix_period, held, most, most_matrix));
   endfunction
+
+  // CHANNELS AS THEIR BANK COMES UP
+  // A job's first matrix waits until the last earlier job of the phase on the same bank and PRBs has left m_llr,
+  // so its contexts are free and no matrix waits on ownership. Matrices then follow one per period, counted from
+  // the release of the matrix before. Every push of the phase must be a valid job with channels, because job n
+  // of the scoreboard is taken to be push n.
+  task automatic pace_by_bank();
+    push_t jobs[$];
+    int matrix_job[$];
+    int wait_job[$];
+    int released = 0;
+    longint release_cycle = sys.cycle;
+    foreach (tcase.pushes[i])
+      if (tcase.pushes[i].phase == phase) jobs.push_back(tcase.pushes[i]);
+    foreach (jobs[job]) begin
+      int previous = -1;
+      for (int earlier = 0; earlier < job; earlier++) begin
+        if (jobs[earlier].cfg[24] != jobs[job].cfg[24]) continue;
+        if (jobs[earlier].prb[8:0] < jobs[job].prb[8:0] + jobs[job].prb[24:16]
+            && jobs[job].prb[8:0] < jobs[earlier].prb[8:0] + jobs[earlier].prb[24:16])
+          previous = earlier;
+      end
+      wait_job.push_back(previous);
+      repeat (int'(jobs[job].prb[24:16])) matrix_job.push_back(job);
+    end
+    ch.stalled = 0;
+    while (!ch.idle()) begin
+      int next_matrix;
+      bit between_matrices;
+      @(negedge sys.clk);
+      next_matrix = ch.tlast_cycles.size() + int'(ch.holding && ch.current.last);
+      between_matrices = ch.holding ? ch.current.last : (ch.first_cycle < 0 || ch.current.last);
+      // A matrix presented before this task took over counts as released in its first cycle.
+      if (!between_matrices && ch.tlast_cycles.size() >= released) begin
+        released = ch.tlast_cycles.size() + 1;
+        release_cycle = sys.cycle + ch_matrix_period;
+      end
+      if (!between_matrices || next_matrix < released) begin
+        ch.stalled = 0;
+        continue;
+      end
+      ch.stalled = sys.cycle < release_cycle;
+      if (next_matrix < matrix_job.size() && wait_job[matrix_job[next_matrix]] >= 0)
+        ch.stalled |= !scoreboard.job_last_cycle.exists(wait_job[matrix_job[next_matrix]]);
+      if (!ch.stalled) begin
+        released = next_matrix + 1;
+        release_cycle = sys.cycle + ch_matrix_period;
+      end
+    end
+    ch.stalled = 0;
+    note($sformatf("s_ch: %0d matrices released as their bank came up, at least %0d cycles apart", released,
+                   ch_matrix_period));
+  endtask
 
   task automatic wait_context(int bank, int prb, int state, output longint seen_cycle, input int timeout = 20000);
     logic [31:0] value;

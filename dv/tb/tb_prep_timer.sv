@@ -46,7 +46,11 @@ module tb_prep_timer #(
       worst = took;
       worst_last_beat = last_beat;
     end
-    if (took > LIMIT) over_limit++;
+    if (took > LIMIT) begin
+      over_limit++;
+      note($sformatf("prep timer: context %0d READY %0d cycles after its last s_ch beat at cycle %0d", contexts - 1,
+                     took, last_beat));
+    end
   endfunction
 
   // The limit holds at one matrix per TARGET_MATRIX_INTERVAL cycles, so it is enforced only when the channel

@@ -1,6 +1,7 @@
 class tb_tests;
   tb_env env;
   tb_host host;
+  bit hold_figures;  // print the write hold figures of the context store
 
   function new(tb_env env);
     this.env = env;
@@ -23,6 +24,8 @@ class tb_tests;
       "status_wait": status_wait();
       "carrier_slots": carrier_slots();
       "prep_paced": prep_paced();
+      "prep_loaded": prep_loaded();
+      "credits_full": credits_full();
       "iter_status_wait": begin
         env.check_apr_wait = 1;
         script("iter_status_wait");
@@ -61,6 +64,66 @@ class tb_tests;
   task automatic prep_paced();
     env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
     script("prep_paced");
+  endtask
+
+  // PREPARATION UNDER LOADS
+  // The channel source offers each job's matrices as their bank comes up, so contexts are prepared while
+  // detection loads the other bank every 48 cycles. Matrices follow at 337 cycles, one more than the target
+  // interval, so each context meets the load schedule one cycle later than the one before and the prep beats
+  // come up against every phase of the rotation, tree, LLR and transform reads. s_re has no gaps beyond the
+  // case's own, which keeps the loads dense.
+  task automatic prep_loaded();
+    env.ch_bank_wait = 1;
+    env.ch_matrix_period = TARGET_MATRIX_INTERVAL + 1;
+    env.gap_limit = 0;
+    hold_figures = 1;
+    script("prep_loaded");
+  endtask
+
+  // ALL CREDITS IN EGRESS
+  // m_llr is held until the block has taken at least 64 REs more than it has sent and then none for 100 cycles
+  // with an s_re beat offered, and then for 300 cycles more, which drains the pipeline into the result buffer.
+  // s_re must stay stalled over those 300 cycles, which shows that admission stops once egress holds every
+  // credit.
+  localparam int RE_CREDITS = 64;
+
+  task automatic credits_full();
+    fork
+      hold_until_full(1);
+    join_none
+    script("random_mixed_b");
+  endtask
+
+  task automatic hold_until_full(int holds);
+    for (int hold = 0; hold < holds; hold++) begin
+      longint hold_start;
+      longint in_block;
+      while (!env.llr_vif.tvalid) @(posedge env.sys.clk);
+      hold_start = env.sys.cycle;
+      env.sink.hold_forced = 1;
+      forever begin
+        longint quiet_from = env.sys.cycle;
+        in_block = env.re.re_taken - env.scoreboard.phase_res;
+        while (env.re.re_taken - env.scoreboard.phase_res == in_block && env.re.holding
+               && env.sys.cycle - quiet_from < 100)
+          @(posedge env.sys.clk);
+        if (env.sys.cycle - quiet_from >= 100 && in_block >= RE_CREDITS) break;
+        @(posedge env.sys.clk);
+        if (env.sys.cycle - hold_start > 5000) begin
+          fail($sformatf("s_re not stalled 5000 cycles into an m_llr hold, %0d REs taken and not sent", in_block));
+          env.sink.hold_forced = 0;
+          return;
+        end
+      end
+      repeat (300) @(posedge env.sys.clk);
+      if (env.re.re_taken - env.scoreboard.phase_res != in_block)
+        fail($sformatf("s_re took %0d REs after it stalled with every credit used",
+                       env.re.re_taken - env.scoreboard.phase_res - in_block));
+      note($sformatf("credits: m_llr held for %0d cycles from cycle %0d, s_re stalled with %0d REs taken and not sent",
+                     env.sys.cycle - hold_start, hold_start, in_block));
+      env.sink.hold_forced = 0;
+      repeat (2000) @(posedge env.sys.clk);
+    end
   endtask
 
   // WAIT STATUS

@@ -104,6 +104,16 @@ module tb_top;
     .ctx_ready(dut.evt.ctx_ready)
   );
 
+  // CONTEXT STORE WRITE HOLDS
+  tb_write_hold u_write_hold (
+    .clk(clk),
+    .rst_n(sys_if.rst_n),
+    .dp_reset(dut.ctl.dp_reset),
+    .prep_valid(dut.prep.valid),
+    .prep_ready(dut.prep.ready),
+    .prep_last(dut.prep.last)
+  );
+
   // CYCLE COUNT AND WATCHDOG
   int watchdog_cycles = 20000;
   longint timeout_cycles = 2000000;
@@ -153,6 +163,7 @@ module tb_top;
 
     env.scoreboard.final_check();
     u_prep_timer.report(env.ch_matrix_period >= TARGET_MATRIX_INTERVAL);
+    u_write_hold.report(tests.hold_figures);
     note($sformatf("sink: m_llr held for %0d cycles", env.sink.stall_cycles));
     repeat (10) @(posedge clk);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
