@@ -16,14 +16,15 @@ COV_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv formal/*.sv dv/tb/*.s
 
 # TOP-LEVEL TESTS
 # The full build runs framing errors on every input, both resets, the register map, heavy backpressure, every
-# layer count, modulation and K, the flagged endings of the reduction and the window rules of the iterative
-# pass. The other two builds differ from it only where a unit is left out, so they run a smoke set and the
+# layer count, modulation and K, the flagged endings of the reduction, the window rules of the iterative pass,
+# context preparation while the other bank is loaded, and every credit held in egress. The other two builds differ from it only where a unit is left out, so they run a smoke set and the
 # tests of the unit they keep. The throughput runs are left out for their length.
 COV_TOP_COMMON := regs random_mixed_a re_early_last_split soft_reset_hold
 COV_TOP_TESTS_full ?= $(COV_TOP_COMMON) random_mixed_b layers_modulations random_k_sweep_backpressure re_late_last_wide \
   ch_early_last ch_late_last invalid_descriptor hard_reset flush_restart status_wait packing_gaps \
   bank_reuse_short_backpressure lll_cap lll_corner iter_store_rescore iter_window_wrap iter_unwritten \
-  iter_truncated_store iter_ch_error iter_apr_early_last iter_apr_late_last iter_soft_reset iter_status_wait
+  iter_truncated_store iter_ch_error iter_apr_early_last iter_apr_late_last iter_soft_reset iter_status_wait \
+  lll_cap_degenerate prep_loaded credits_full
 COV_TOP_TESTS_nolr ?= $(COV_TOP_COMMON) iter_store_rescore iter_window_wrap
 COV_TOP_TESTS_noiter ?= $(COV_TOP_COMMON) lll_cap lll_degenerate
 
