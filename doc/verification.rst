@@ -8,7 +8,7 @@ The testbench runs in the simulator and builds in Verilator. Every top-level tes
 Plant models
 ------------
 
-* Channel-estimator source on s_ch and RE-demapper source on s_re, with the gaps that a case asks for and random gaps elsewhere.
+* Channel-estimator source on s_ch and RE-demapper source on s_re, with the gaps that a case asks for and random gaps elsewhere. The channel source can be paced at one matrix per period, and it can also offer each job's matrices as their bank comes up, that is once the earlier job on the same bank and PRBs has left m_llr, with the period counted from the matrix before (``prep_loaded``).
 * Host BFM on AXI4-Lite, which runs the model's register script, checks every response and polls status.
 * Sink on m_llr with random backpressure (a ready percentage, bursts and long holds).
 * LDPC-decoder model on s_apr (``dv/tb/tb_ldpc.svh``). For each rescore job it waits until the sink has taken the last beat of the store job it depends on, then for a decoding delay set per test, and then sends the a priori LLRs that the model generated from the store job's transmitted bits at the reliability the case asks for, with random gaps. It can also hold them until s_re has taken the first beat of a named later job.
@@ -21,7 +21,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low (``dv/tb/tb_port_checker.sv``);
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
 * reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``);
-* context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``);
+* context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits (``rtl/*_check.sv``).
 
@@ -91,9 +91,18 @@ latency_resident                       latency of every RE with the context resi
 lll_cap                                cap-heavy channels that reach the cap of 16, and a cap of 255, with
                                        CNT_LLL_CAP and the ERROR bits checked
 lll_degenerate                         equal columns at sigma^2 = 0 in several layer counts
+lll_cap_degenerate                     channels with a column of one LSB at sigma^2 = 0, whose reduction
+                                       ends both capped and degenerate at caps 0, 1 and 2 (and degenerate
+                                       alone at 16)
 lll_corner                             the corner cases of the requirements with reduction on
 prep_paced                             cap-heavy channels at one matrix per 336 cycles, every context
                                        timed against 1,024 cycles
+prep_loaded                            six jobs of 12 PRBs on alternating banks, each job's matrices
+                                       offered as their bank comes up and then one per 337 cycles, so
+                                       contexts are prepared against every phase of the loads of the
+                                       other bank, every context timed against 1,024 cycles
+credits_full                           random_mixed_b with m_llr held until egress holds every credit,
+                                       s_re required to stay stalled for 300 cycles after that
 iter_store_rescore                     store and rescore over layers, modulations, K and a priori kinds
 iter_dr4                               a permuting channel, jobs reusing both banks, then the rescore
 iter_dr7                               all-zero a priori LLRs reproduce the first pass, sigma^2 = 0 too
@@ -165,20 +174,23 @@ Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and
 Coverage
 --------
 
-``make coverage`` runs the unit tests and a set of top-level tests of each shipped build (``dv/coverage/coverage.mk`` lists them) in Verilator from a random start state, merges the counts and writes ``build/coverage/all/report.txt``: line and branch coverage per RTL file and per build, and the count of every cover point. It fails below 90 % of the lines or branches, on a cover point never hit, on a failed run, and on an exclusion or a known miss that no longer matches. Exclusions (``dv/coverage/exclusions.txt``) each carry a reason: the constant functions that only set parameters, and back-to-back reads of memories whose schedule spaces their reads. Cover points that no run reaches yet are listed with reasons in ``dv/coverage/known_misses.txt`` and reported without failing.
+``make coverage`` runs the unit tests and a set of top-level tests of each shipped build (``dv/coverage/coverage.mk`` lists them) in Verilator from a random start state, merges the counts and writes ``build/coverage/all/report.txt``: line and branch coverage per RTL file and per build, and the count of every cover point. It fails below 90 % of the lines or branches, on a cover point never hit, on a failed run, and on an exclusion or a known miss that no longer matches. Exclusions (``dv/coverage/exclusions.txt``) each carry a reason: the constant functions that only set parameters, back-to-back reads of memories whose schedule spaces their reads, and cover points that the RTL cannot reach at the top level, each with the argument from the RTL. Cover points that no run reaches yet are listed with reasons in ``dv/coverage/known_misses.txt`` and reported without failing. A coverage run restricted to a few top-level tests of one build is::
+
+    make coverage-report COV_UNITS= COV_BUILDS=full COV_GROUPS=full COV_PARTIAL=1 \
+      COV_TOP_TESTS_full="prep_loaded credits_full" COV_REPORT_DIR=build/coverage/some_tests
 
 Cover points
 ------------
 
 * Job parameters: layers 1 to 8, each modulation, K 1 to 8, and port counts in three ranges (a covergroup of the testbench).
 * m_llr held for 10 cycles, a two-beat RE, and a closing beat after a soft reset (port checker).
-* Erasures, RE errors without erasure, and a trigger in the cycle a run starts (ingress checker).
+* Erasures and a trigger in the cycle a run starts (ingress checker), and window entries with the error mark alone (iterative pass checker).
 * RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
 
 Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
-* Metric differences from 2^20 to 2^24 below the rescoring cut, which the kept lists of the top-level cases do not reach, so bits 20 to 23 of the difference in that multiply are not checked.
-* The write-hold bound of the context store is reached only by a source that offers each beat as its bank comes up. The top-level tests hold a beat for at most one cycle.
+* Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model at the ends of the input ranges found none above 2^19.1, and we have no stimulus that reaches them.
+* The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat, because the design sends a context's prep beats back to back.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
