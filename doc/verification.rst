@@ -99,7 +99,7 @@ prep_paced                             cap-heavy channels at one matrix per 336 
                                        timed against 1,024 cycles
 prep_loaded                            six jobs of 12 PRBs on alternating banks, each job's matrices
                                        offered as their bank comes up and then one per 337 cycles, so
-                                       contexts are prepared against every phase of the loads of the
+                                       contexts are prepared at varying phases against the loads of the
                                        other bank, every context timed against 1,024 cycles
 credits_full                           random_mixed_b with m_llr held until egress holds every credit,
                                        s_re required to stay stalled for 300 cycles after that

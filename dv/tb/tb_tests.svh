@@ -69,9 +69,8 @@ class tb_tests;
   // PREPARATION UNDER LOADS
   // The channel source offers each job's matrices as their bank comes up, so contexts are prepared while
   // detection loads the other bank every 48 cycles. Matrices follow at 337 cycles, one more than the target
-  // interval, so each context meets the load schedule one cycle later than the one before and the prep beats
-  // come up against every phase of the rotation, tree, LLR and transform reads. s_re has no gaps beyond the
-  // case's own, which keeps the loads dense.
+  // interval and not a multiple of 48, so successive contexts meet the rotation, tree, LLR and transform reads
+  // at different phases. s_re has no gaps beyond the case's own, which keeps the loads dense.
   task automatic prep_loaded();
     env.ch_bank_wait = 1;
     env.ch_matrix_period = TARGET_MATRIX_INTERVAL + 1;
