@@ -1,20 +1,26 @@
-# proof: bounded, abc bmc3, depth 26 (job order, RE numbering)
+# proof: unbounded, smtbmc yices k-induction, depth 6 (job order, RE numbering, layers)
 [tasks]
 prove
 cover
+bmc
 
 [options]
-prove: mode bmc
-prove: depth 26
+prove: mode prove
+prove: depth 6
 cover: mode cover
-cover: depth 26
+cover: depth 40
+bmc: mode bmc
+bmc: depth 40
 
 [engines]
-prove: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
+bmc: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0
+prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0
+cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
+bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
 prep -top tgl_ingress_re_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
