@@ -1,20 +1,26 @@
-# proof: bounded, abc bmc3, depth 26
+# proof: unbounded, smtbmc bitwuzla k-induction, depth 3 (job order, RE numbering, layers, framing)
 [tasks]
 prove
 cover
+bmc
 
 [options]
-prove: mode bmc
-prove: depth 26
+prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 26
+cover: depth 44
+bmc: mode bmc
+bmc: depth 44
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
+bmc: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
+prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
+cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
+bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
 prep -top tgl_order_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten

@@ -9,10 +9,11 @@ module tgl_order_formal
     parameter int NUM_PRB = 4,
     parameter int MAX_PRB_COUNT = 1,
     parameter int MAX_JOB_SYMBOLS = 1,
-    parameter int JOBS_AHEAD = 4,
+    parameter int JOBS_AHEAD = 8,  // jobs from the oldest not yet out to the offered one
     parameter int FIFO_DEPTH = (RUN_RES_P > 4) ? 4 : 2,  // below RUN_RES_P
     parameter int RUN_DEPTH = 2,
-    parameter int PIPE_LAT = 2  // stands in for ROT_LAT + KB_LAT + LLR_LAT
+    parameter int PIPE_LAT = 2,  // stands in for ROT_LAT + KB_LAT + LLR_LAT
+    parameter bit INDUCTION = 1'b1  // the invariants, which the cover and bmc tasks leave out
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -195,6 +196,8 @@ module tgl_order_formal
   logic [SLOT_W-1:0]     job_exp_slot  [JOBS_AHEAD];
   logic [TAG_W-1:0]      job_exp_tag   [JOBS_AHEAD];
   logic [RE_COUNT_W-1:0] job_exp_count [JOBS_AHEAD];
+  logic [LAYER_W-1:0]    job_exp_layers[JOBS_AHEAD];
+  mod_e                  job_exp_mod   [JOBS_AHEAD];
   logic [AHEAD_W:0]      jobs_wr;
   logic [AHEAD_W:0]      jobs_in;  // jobs whose last RE was admitted
   logic [AHEAD_W:0]      jobs_out;  // jobs whose last beat left
@@ -220,6 +223,8 @@ module tgl_order_formal
       job_exp_slot[jobs_wr[AHEAD_W-1:0]] <= job_slot;
       job_exp_tag[jobs_wr[AHEAD_W-1:0]] <= job_desc.tag;
       job_exp_count[jobs_wr[AHEAD_W-1:0]] <= job_count;
+      job_exp_layers[jobs_wr[AHEAD_W-1:0]] <= job_desc.layers;
+      job_exp_mod[jobs_wr[AHEAD_W-1:0]] <= job_desc.modulation;
     end
   end
 
@@ -236,6 +241,8 @@ module tgl_order_formal
       assert (re.sb.tag == job_exp_tag[in_job]);
       assert (re.sb.re_index == exp_index);
       assert (re.sb.last_of_job == (exp_index == RE_IDX_W'(job_exp_count[in_job] - 1'b1)));
+      assert (re.sb.layers == job_exp_layers[in_job]);
+      assert (re.sb.modulation == job_exp_mod[in_job]);
     end
   end
 
@@ -250,11 +257,16 @@ module tgl_order_formal
   logic                  re_end;
   logic                  head_erasure;
   logic [BYTES_W-1:0]    head_bytes;
+  logic [BYTES_W-1:0]    beat_bytes;
+  logic [AXIS_KEEP_W-1:0] exp_keep;
 
   logic [PTR_W:0]        adm_wr;
   logic [PTR_W:0]        adm_rd;
   logic                  adm_erasure [SLOTS];
   logic [BYTES_W-1:0]    adm_bytes   [SLOTS];
+  logic [LAYER_W-1:0]    adm_layers  [SLOTS];
+  logic [AHEAD_W:0]      adm_job     [SLOTS];
+  logic [RE_IDX_W-1:0]   adm_index   [SLOTS];
 
   assign out_job = jobs_out[AHEAD_W-1:0];
   assign handshake = m_llr_tvalid && m_llr_tready;
@@ -263,11 +275,21 @@ module tgl_order_formal
   assign head_end = !head_two || second;
   assign head_erasure = adm_erasure[adm_rd[PTR_W-1:0]];
   assign re_end = handshake && head_end;
+  assign beat_bytes = second ? head_bytes - BYTES_W'(AXIS_KEEP_W) : head_bytes;
+
+  always_comb begin
+    for (int index = 0; index < AXIS_KEEP_W; index++) begin
+      exp_keep[index] = BYTES_W'(index) < beat_bytes;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (re.valid) begin
       adm_erasure[adm_wr[PTR_W-1:0]] <= re.sb.erasure;
-      adm_bytes[adm_wr[PTR_W-1:0]] <= re_bytes(re.sb.layers, re.sb.modulation);
+      adm_bytes[adm_wr[PTR_W-1:0]] <= re_bytes(job_exp_layers[in_job], job_exp_mod[in_job]);
+      adm_layers[adm_wr[PTR_W-1:0]] <= job_exp_layers[in_job];
+      adm_job[adm_wr[PTR_W-1:0]] <= jobs_in;
+      adm_index[adm_wr[PTR_W-1:0]] <= exp_index;
     end
   end
 
@@ -313,6 +335,7 @@ module tgl_order_formal
       assert (jobs_in != jobs_out || jobs_wr != jobs_out);
       assert (m_llr_tuser[TAG_W-1:0] == job_exp_tag[out_job]);
       assert (m_llr_tdata[ID_W-1:0] == (head_erasure ? '0 : out_id));
+      assert (m_llr_tkeep == exp_keep);
       assert (m_llr_tlast == (head_end && out_count == job_exp_count[out_job] - 1'b1));
     end
     if (checking) begin
@@ -329,12 +352,370 @@ module tgl_order_formal
     endcase
   endfunction
 
+  // ORDER INVARIANTS
+  // Induction needs every place of an RE tied to the reference, in RE order. Before admission the
+  // walk visits the offered job, the run generator, the queued runs, the binder, the RE FIFO and
+  // the admitted RE, as in the ingress harness. After admission it visits the output register, the
+  // hold register, the buffer read in flight, the result buffer, the input register of egress and
+  // the detection pipeline, each tied to its admission slot. Runs carry no run number, so the
+  // harness keeps a shadow of each queued run's job and run number.
+  if (INDUCTION) begin : g_links
+    localparam int RUNS_MAX = MAX_PRB_COUNT * MAX_JOB_SYMBOLS;
+    localparam int ORD_W = $clog2(RUNS_MAX + 1);
+    localparam int RUN_SLOT_W = (RUN_DEPTH > 1) ? $clog2(RUN_DEPTH) : 1;
+    localparam int FIFO_PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
+    localparam int Y_W = MAX_PORTS * 2 * DATA_W;  // RE samples below the sideband in a FIFO entry
+    localparam int SB_W = $bits(re_sb_t);
+    localparam int QUEUED_W = $clog2(RUN_DEPTH) + 1;
+    localparam int BUF_PTR_W = $clog2(RE_CREDITS_P);  // result buffer slots of egress
+
+    logic [ORD_W-1:0]    gen_ord;  // runs of the generated job already listed
+    logic [AHEAD_W:0]    run_ref [RUN_DEPTH];
+    logic [ORD_W-1:0]    run_ord [RUN_DEPTH];
+    logic [AHEAD_W:0]    offered_ref;  // the job at the port
+    logic [ORD_W-1:0]    gen_done;
+    logic [QUEUED_W-1:0] queued;
+    logic [AHEAD_W:0]    jobs_held;
+
+    always_ff @(posedge clk) begin
+      if (u_ingress.job_take) begin
+        gen_ord <= '0;
+      end else if (u_ingress.gen_push) begin
+        gen_ord <= gen_ord + 1'b1;
+      end
+      if (u_ingress.gen_push) begin
+        run_ref[u_ingress.run_wr[RUN_SLOT_W-1:0]] <= jobs_wr - 1'b1;
+        run_ord[u_ingress.run_wr[RUN_SLOT_W-1:0]] <= gen_ord;
+      end
+    end
+
+    assign offered_ref = jobs_wr - 1'b1;
+    assign jobs_held = jobs_wr - jobs_out;
+    assign gen_done = ORD_W'((SYM_W'(job_desc.symbols - 1'b1) - u_ingress.gen_sym_left) * job_desc.prb_count
+        + (u_ingress.gen_prb_span - u_ingress.gen_prb_left));
+    assign queued = QUEUED_W'(u_ingress.run_wr - u_ingress.run_bind);
+
+    function automatic logic held_job(input logic [AHEAD_W:0] job_ref);
+      return (AHEAD_W + 1)'(job_ref - jobs_out) < jobs_held;
+    endfunction
+
+    function automatic logic is_last(input logic [AHEAD_W:0] job_ref, input logic [RE_IDX_W-1:0] index);
+      return index == RE_IDX_W'(job_exp_count[job_ref[AHEAD_W-1:0]] - 1'b1);
+    endfunction
+
+    function automatic logic sb_matches(input re_sb_t sb, input logic [AHEAD_W:0] job_ref,
+                                        input logic [RE_IDX_W-1:0] index);
+      logic [AHEAD_W-1:0] entry;
+      entry = job_ref[AHEAD_W-1:0];
+      return held_job(job_ref) && sb.slot == job_exp_slot[entry] && sb.tag == job_exp_tag[entry]
+          && sb.layers == job_exp_layers[entry] && sb.modulation == job_exp_mod[entry] && sb.re_index == index
+          && index < RE_IDX_W'(job_exp_count[entry]) && sb.last_of_job == is_last(job_ref, index);
+    endfunction
+
+    // Before admission
+    always_comb begin
+      logic [AHEAD_W:0]    cursor_job;
+      logic [RE_IDX_W-1:0] cursor_index;
+      logic [ORD_W-1:0]    cursor_ord;
+      logic [AHEAD_W:0]    end_job;
+      logic [ORD_W-1:0]    end_ord;
+
+      if (checking) begin
+        // Reference jobs
+        assert (jobs_held <= (AHEAD_W + 1)'(JOBS_AHEAD));
+        assert ((AHEAD_W + 1)'(jobs_in - jobs_out) <= jobs_held);
+        for (int offset = 0; offset < JOBS_AHEAD; offset++) begin
+          logic [AHEAD_W-1:0] entry;
+          entry = out_job + AHEAD_W'(offset);
+          if ((AHEAD_W + 1)'(offset) < jobs_held) begin
+            assert (job_exp_count[entry] != '0 && job_exp_count[entry] % RE_COUNT_W'(RUN_RES_P) == '0);
+            assert (job_exp_count[entry] <= RE_COUNT_W'(RUNS_MAX * RUN_RES_P));
+            assert (job_exp_layers[entry] != '0 && job_exp_layers[entry] <= LAYER_W'(MAX_LAYERS));
+          end
+        end
+        if (offer_q && job_desc.pass != PASS_RESCORE) begin
+          assert (jobs_held != '0);
+          assert (job_exp_slot[offered_ref[AHEAD_W-1:0]] == job_slot);
+          assert (job_exp_tag[offered_ref[AHEAD_W-1:0]] == job_desc.tag);
+          assert (job_exp_layers[offered_ref[AHEAD_W-1:0]] == job_desc.layers);
+          assert (job_exp_mod[offered_ref[AHEAD_W-1:0]] == job_desc.modulation);
+          assert (job_exp_count[offered_ref[AHEAD_W-1:0]] == job_count);
+        end
+
+        // Run generator
+        if (u_ingress.gen_active) begin
+          assert (offer_q && job_desc.pass != PASS_RESCORE);
+          assert (u_ingress.gen_job.slot == job_slot && u_ingress.gen_job.tag == job_desc.tag);
+          assert (u_ingress.gen_job.layers == job_desc.layers);
+          assert (u_ingress.gen_job.modulation == job_desc.modulation);
+          assert (u_ingress.gen_prb_span == job_desc.prb_count - 1'b1);
+          assert (u_ingress.gen_prb_left <= u_ingress.gen_prb_span);
+          assert (u_ingress.gen_sym_left < job_desc.symbols);
+          assert (gen_ord == gen_done);
+          assert (u_ingress.gen_first == (gen_ord == '0));
+          end_job = offered_ref;
+          end_ord = gen_ord;
+        end else if (offer_q && job_desc.pass != PASS_RESCORE) begin
+          end_job = offered_ref;
+          end_ord = '0;
+        end else begin
+          end_job = jobs_wr;
+          end_ord = '0;
+        end
+
+        // RE FIFO
+        assert (u_ingress.u_fifo.count <= ($clog2(FIFO_DEPTH + 1))'(FIFO_DEPTH));
+        assert (FIFO_PTR_W'((u_ingress.u_fifo.rd_ptr + u_ingress.u_fifo.count) % FIFO_DEPTH)
+                == u_ingress.u_fifo.wr_ptr);
+
+        // Walk from the admitted RE to the generator
+        if (jobs_in != jobs_wr) assert (exp_index < RE_IDX_W'(job_exp_count[in_job]));
+        cursor_job = jobs_in;
+        cursor_index = exp_index;
+        if (re.valid) begin
+          if (re.sb.last_of_job) begin
+            cursor_job = cursor_job + 1'b1;
+            cursor_index = '0;
+          end else begin
+            cursor_index = cursor_index + 1'b1;
+          end
+        end
+        for (int position = 0; position < FIFO_DEPTH; position++) begin
+          re_sb_t              sb;
+          logic [FIFO_PTR_W:0] slot;
+          slot = (FIFO_PTR_W + 1)'(u_ingress.u_fifo.rd_ptr) + (FIFO_PTR_W + 1)'(position);
+          if (slot >= (FIFO_PTR_W + 1)'(FIFO_DEPTH)) slot = slot - (FIFO_PTR_W + 1)'(FIFO_DEPTH);
+          sb = re_sb_t'(u_ingress.u_fifo.slots[slot[FIFO_PTR_W-1:0]][Y_W+:SB_W]);
+          if (($clog2(FIFO_DEPTH + 1))'(position) < u_ingress.u_fifo.count) begin
+            assert (sb_matches(sb, cursor_job, cursor_index));
+            if (sb.last_of_job) begin
+              cursor_job = cursor_job + 1'b1;
+              cursor_index = '0;
+            end else begin
+              cursor_index = cursor_index + 1'b1;
+            end
+          end
+        end
+
+        // Binder and queued runs
+        assert (queued <= QUEUED_W'(RUN_DEPTH));
+        if (queued == '0) begin
+          assert (u_ingress.bind_sc == '0);
+          assert (cursor_job == end_job && cursor_index == RE_IDX_W'(end_ord) * RE_IDX_W'(RUN_RES_P));
+        end else begin
+          logic [RUN_SLOT_W-1:0] slot;
+          slot = u_ingress.run_bind[RUN_SLOT_W-1:0];
+          assert (run_ref[slot] == cursor_job);
+          assert (cursor_index == RE_IDX_W'(run_ord[slot]) * RE_IDX_W'(RUN_RES_P) + RE_IDX_W'(u_ingress.bind_sc));
+          if (!(u_ingress.runs[slot].first_of_job && u_ingress.bind_sc == '0)) begin
+            assert (u_ingress.bind_index == cursor_index);
+          end
+        end
+        cursor_ord = '0;
+        for (int position = 0; position < RUN_DEPTH; position++) begin
+          logic [RUN_SLOT_W-1:0] slot;
+          logic [AHEAD_W-1:0]    entry;
+          slot = u_ingress.run_bind[RUN_SLOT_W-1:0] + RUN_SLOT_W'(position);
+          entry = run_ref[slot][AHEAD_W-1:0];
+          if (QUEUED_W'(position) < queued) begin
+            if (position != 0) assert (run_ref[slot] == cursor_job && run_ord[slot] == cursor_ord);
+            assert (held_job(run_ref[slot]));
+            assert (u_ingress.runs[slot].slot == job_exp_slot[entry] && u_ingress.runs[slot].tag == job_exp_tag[entry]);
+            assert (u_ingress.runs[slot].layers == job_exp_layers[entry]);
+            assert (u_ingress.runs[slot].modulation == job_exp_mod[entry]);
+            assert (u_ingress.runs[slot].first_of_job == (run_ord[slot] == '0));
+            assert ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) <= RE_IDX_W'(job_exp_count[entry]));
+            assert (u_ingress.runs[slot].last_of_job
+                    == ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) == RE_IDX_W'(job_exp_count[entry])));
+            if (u_ingress.runs[slot].last_of_job) begin
+              cursor_job = run_ref[slot] + 1'b1;
+              cursor_ord = '0;
+            end else begin
+              cursor_job = run_ref[slot];
+              cursor_ord = run_ord[slot] + 1'b1;
+            end
+          end
+        end
+        if (queued != '0) assert (cursor_job == end_job && cursor_ord == end_ord);
+      end
+    end
+
+    // After admission
+    localparam logic [1:0] DRAIN_IDLE = 2'd0;  // code of the idle drain state of egress
+
+    logic [PTR_W:0]     held;
+    logic [PTR_W:0]     piped;  // REs in the detection pipeline
+    logic [PTR_W:0]     buffered;
+    logic [PTR_W:0]     staged;  // REs past the buffer and not yet out
+    logic               out_last;  // the output register holds the last beat of the head RE
+
+    assign held = adm_wr - adm_rd;
+    assign buffered = (PTR_W + 1)'((BUF_PTR_W + 1)'(u_egress.write_ptr - u_egress.fetch_ptr));
+    assign out_last = u_egress.m_llr_tvalid_q && !u_egress.beat_closing && u_egress.beat_re_end;
+    assign staged = (PTR_W + 1)'(u_egress.fetch_return) + (PTR_W + 1)'(u_egress.hold_valid) + (PTR_W + 1)'(out_last);
+
+    always_comb begin
+      piped = '0;
+      for (int stage = 0; stage < PIPE_LAT; stage++) piped = piped + (PTR_W + 1)'(pipe_valid[stage]);
+    end
+
+    function automatic logic [PTR_W-1:0] adm_slot(input logic [PTR_W:0] distance);
+      return adm_rd[PTR_W-1:0] + distance[PTR_W-1:0];
+    endfunction
+
+    function automatic logic [ID_W-1:0] low_byte(input logic [PTR_W:0] distance);
+      return adm_erasure[adm_slot(distance)] ? '0 : out_id + ID_W'(distance);
+    endfunction
+
+    function automatic logic [ID_W-1:0] high_byte(input logic [PTR_W:0] distance);
+      logic [PTR_W-1:0] slot;
+      slot = adm_slot(distance);
+      return (adm_erasure[slot] || adm_bytes[slot] <= BYTES_W'(AXIS_KEEP_W)) ? '0 : out_id + ID_W'(distance);
+    endfunction
+
+    function automatic logic meta_matches(input logic [TAG_W-1:0] tag, input logic last,
+                                          input logic [BYTES_W-1:0] bytes, input logic rescore,
+                                          input logic [PTR_W:0] distance);
+      logic [PTR_W-1:0] slot;
+      slot = adm_slot(distance);
+      return distance < held && tag == job_exp_tag[adm_job[slot][AHEAD_W-1:0]]
+          && last == is_last(adm_job[slot], adm_index[slot]) && bytes == adm_bytes[slot] && !rescore;
+    endfunction
+
+    always_comb begin
+      logic [AHEAD_W:0]    cursor_job;
+      logic [RE_IDX_W-1:0] cursor_index;
+      logic [PTR_W:0]      distance;
+
+      if (checking) begin
+        // Admitted REs in order, from the output to admission
+        assert (held <= (PTR_W + 1)'(RE_CREDITS_P));
+        assert ((PTR_W + 1)'(u_ingress.credits) + (PTR_W + 1)'(re.valid) + held == (PTR_W + 1)'(RE_CREDITS_P));
+        assert (admit_id == out_id + ID_W'(held));
+        cursor_job = jobs_out;
+        cursor_index = RE_IDX_W'(out_count);
+        for (int position = 0; position < RE_CREDITS_P; position++) begin
+          logic [PTR_W-1:0] slot;
+          slot = adm_slot((PTR_W + 1)'(position));
+          if ((PTR_W + 1)'(position) < held) begin
+            assert (adm_job[slot] == cursor_job && adm_index[slot] == cursor_index);
+            assert (held_job(cursor_job) && cursor_index < RE_IDX_W'(job_exp_count[cursor_job[AHEAD_W-1:0]]));
+            assert (adm_bytes[slot] == re_bytes(job_exp_layers[cursor_job[AHEAD_W-1:0]],
+                                                job_exp_mod[cursor_job[AHEAD_W-1:0]]));
+            assert (adm_layers[slot] == job_exp_layers[cursor_job[AHEAD_W-1:0]]);
+            if (is_last(cursor_job, cursor_index)) begin
+              cursor_job = cursor_job + 1'b1;
+              cursor_index = '0;
+            end else begin
+              cursor_index = cursor_index + 1'b1;
+            end
+          end
+        end
+        assert (cursor_job == jobs_in && cursor_index == exp_index);
+
+        // Egress pointers
+        assert (held == staged + buffered + (PTR_W + 1)'(u_egress.pack_valid) + piped);
+        assert (buffered <= (PTR_W + 1)'(RE_CREDITS_P));
+        assert (u_egress.fetch_ptr == (BUF_PTR_W + 1)'(adm_rd + staged));
+        assert (!(u_egress.fetch_return && u_egress.hold_valid));
+        assert (u_egress.drain_state == DRAIN_IDLE);
+
+        // Detection pipeline, newest at stage 0
+        distance = held;
+        for (int stage = 0; stage < PIPE_LAT; stage++) begin
+          if (pipe_valid[stage]) begin
+            logic [PTR_W-1:0] slot;
+            distance = distance - 1'b1;
+            slot = adm_slot(distance);
+            assert (pipe_sb[stage].tag == job_exp_tag[adm_job[slot][AHEAD_W-1:0]]);
+            assert (pipe_sb[stage].last_of_job == is_last(adm_job[slot], adm_index[slot]));
+            assert (pipe_sb[stage].erasure == adm_erasure[slot]);
+            assert (pipe_sb[stage].layers == adm_layers[slot]);
+            assert (pipe_sb[stage].modulation == job_exp_mod[adm_job[slot][AHEAD_W-1:0]]);
+            assert (pipe_id[stage] == out_id + ID_W'(distance));
+          end
+        end
+
+        // Input register and result buffer
+        if (u_egress.pack_valid) begin
+          assert (meta_matches(u_egress.pack_meta.tag, u_egress.pack_meta.last_of_job, u_egress.pack_meta.bytes,
+                               u_egress.pack_meta.rescore, staged + buffered));
+          assert (u_egress.pack_data[ID_W-1:0] == low_byte(staged + buffered));
+          assert (u_egress.pack_data[AXIS_W+:ID_W] == high_byte(staged + buffered));
+        end
+        for (int slot = 0; slot < RE_CREDITS_P; slot++) begin
+          logic [PTR_W:0] place;
+          place = (PTR_W + 1)'(BUF_PTR_W'(BUF_PTR_W'(slot) - u_egress.fetch_ptr[BUF_PTR_W-1:0]));
+          if (place < buffered) begin
+            assert (meta_matches(u_egress.meta_q[slot].tag, u_egress.meta_q[slot].last_of_job,
+                                 u_egress.meta_q[slot].bytes, u_egress.meta_q[slot].rescore, staged + place));
+            assert (u_egress.u_buffer.g_flops.mem[slot][ID_W-1:0] == low_byte(staged + place));
+            assert (u_egress.u_buffer.g_flops.mem[slot][AXIS_W+:ID_W] == high_byte(staged + place));
+          end
+        end
+
+        // Read in flight and hold register
+        if (u_egress.fetch_return) begin
+          assert (meta_matches(u_egress.fetch_meta.tag, u_egress.fetch_meta.last_of_job, u_egress.fetch_meta.bytes,
+                               u_egress.fetch_meta.rescore, staged - 1'b1));
+          assert (u_egress.buffer_rdata[ID_W-1:0] == low_byte(staged - 1'b1));
+          assert (u_egress.buffer_rdata[AXIS_W+:ID_W] == high_byte(staged - 1'b1));
+        end
+        if (u_egress.hold_valid) begin
+          assert (meta_matches(u_egress.hold_meta.tag, u_egress.hold_meta.last_of_job, u_egress.hold_meta.bytes,
+                               u_egress.hold_meta.rescore, (PTR_W + 1)'(out_last)));
+          assert (u_egress.hold_data[ID_W-1:0] == low_byte((PTR_W + 1)'(out_last)));
+          assert (u_egress.hold_data[AXIS_W+:ID_W] == high_byte((PTR_W + 1)'(out_last)));
+        end
+        if (u_egress.hold_valid && u_egress.hold_second) begin
+          assert (!out_last && head_two);
+        end
+
+        // Output register
+        if (u_egress.m_llr_tvalid_q) begin
+          assert (!u_egress.beat_closing && !u_egress.beat_rescore);
+          assert (held != '0);
+          assert (second == (u_egress.beat_re_end && head_two));
+          assert (u_egress.beat_re_end || head_two);
+          assert (u_egress.beat_re_end || (u_egress.hold_valid && u_egress.hold_second));
+          assert (m_llr_tuser[TAG_W-1:0] == job_exp_tag[out_job]);
+          assert (m_llr_tdata[ID_W-1:0] == (head_erasure ? '0 : out_id));
+          assert (m_llr_tkeep == exp_keep);
+          assert (m_llr_tlast == (head_end && out_count == job_exp_count[out_job] - 1'b1));
+        end else begin
+          assert (second == (u_egress.hold_valid && u_egress.hold_second));
+        end
+      end
+    end
+  end
+
+  // JOB HAND-OVER
+  logic [LAYER_W-1:0] head_layers;
+  logic [LAYER_W-1:0] next_layers;  // layers of the RE admitted after the head
+  logic [LAYER_W-1:0] out_layers;  // layers of the job whose last beat left last
+  logic               out_any;
+
+  assign head_layers = adm_layers[adm_rd[PTR_W-1:0]];
+  assign next_layers = adm_layers[PTR_W'(adm_rd[PTR_W-1:0] + 1'b1)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_any <= 1'b0;
+    end else if (re_end && m_llr_tlast) begin
+      out_any <= 1'b1;
+    end
+    if (re_end && m_llr_tlast) out_layers <= head_layers;
+  end
+
   // COVERS
   always_comb begin
     if (checking) begin
       cover (re_end && m_llr_tlast);
       cover (handshake && head_two && second);
       cover (m_llr_tvalid && !m_llr_tready);
+      cover (re_end && m_llr_tlast && (PTR_W + 1)'(adm_wr - adm_rd) >= (PTR_W + 1)'(2)
+             && next_layers != head_layers);
+      cover (re_end && m_llr_tlast && out_any && head_layers != out_layers);
     end
   end
 
