@@ -45,6 +45,8 @@ module tgl_ingress_re_sva
   logic [    SLOT_W-1:0] exp_slot  [JOBS_AHEAD];
   logic [     TAG_W-1:0] exp_tag   [JOBS_AHEAD];
   logic [RE_COUNT_W-1:0] exp_count [JOBS_AHEAD];
+  logic [   LAYER_W-1:0] exp_layers[JOBS_AHEAD];
+  mod_e                  exp_mod   [JOBS_AHEAD];
   logic [       PTR_W:0] jobs_wr;
   logic [       PTR_W:0] jobs_rd;
   logic [       PTR_W:0] jobs_held;
@@ -69,6 +71,8 @@ module tgl_ingress_re_sva
       exp_tag[jobs_wr[PTR_W-1:0]]   <= job_desc.tag;
       exp_count[jobs_wr[PTR_W-1:0]] <= RE_COUNT_W'(job_desc.prb_count) * RE_COUNT_W'(RUN_RES_P) *
           RE_COUNT_W'(job_desc.symbols);
+      exp_layers[jobs_wr[PTR_W-1:0]] <= job_desc.layers;
+      exp_mod[jobs_wr[PTR_W-1:0]] <= job_desc.modulation;
     end
   end
 
@@ -116,8 +120,36 @@ module tgl_ingress_re_sva
   assert property (@(posedge clk) disable iff (reset) re_valid |-> re_sb.first_of_run == (exp_sc == '0))
   else $error("first_of_run not every %0d REs", RUN_RES_P);
 
+  assert property (@(posedge clk) disable iff (reset) re_valid |->
+      re_sb.layers == exp_layers[head] && re_sb.modulation == exp_mod[head])
+  else $error("RE %0d of slot %0d admitted with %0d layers, its job has %0d", re_sb.re_index, re_sb.slot,
+              re_sb.layers, exp_layers[head]);
+
+  // JOB HAND-OVER
+  localparam int GAP_W = $clog2(RE_CYCLES + 2);
+
+  logic [LAYER_W-1:0] ended_layers;  // layers of the job whose last RE was admitted last
+  logic               job_ended;  // the last admitted RE ended its job
+  logic [  GAP_W-1:0] since_admit;  // up to RE_CYCLES + 1
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      job_ended <= 1'b0;
+      since_admit <= GAP_W'(RE_CYCLES + 1);
+    end else if (re_valid) begin
+      job_ended <= re_sb.last_of_job;
+      since_admit <= GAP_W'(1);
+    end else if (since_admit != GAP_W'(RE_CYCLES + 1)) begin
+      since_admit <= since_admit + 1'b1;
+    end
+    if (re_valid && re_sb.last_of_job) ended_layers <= re_sb.layers;
+  end
+
   // COVERAGE
   cover property (@(posedge clk) re_valid && re_sb.last_of_job && jobs_held > (PTR_W + 1)'(1));
+  cover property (@(posedge clk) re_valid && job_ended && re_sb.layers != ended_layers);
+  cover property (@(posedge clk) re_valid && job_ended && since_admit == GAP_W'(RE_CYCLES) &&
+                  re_sb.layers != ended_layers);
 
   // RESCORE HANDOVER AND STORE HOLD
   // Held rescore ranges leave in handover order. Two ranges meet if they intersect once either is

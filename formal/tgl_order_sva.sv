@@ -25,6 +25,7 @@ module tgl_order_sva
   localparam int DEPTH = RE_CREDITS_P + 1;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int PIPE_W = $clog2(PIPE_LAT + 1);
+  localparam int BYTES_W = $clog2(MAX_LAYERS * 8 + 1);
 
   logic reset;
 
@@ -65,6 +66,9 @@ module tgl_order_sva
   logic   [  PTR_W:0] held;
   re_sb_t             exp_sb    [DEPTH];
   logic               exp_two   [DEPTH];
+  logic [BYTES_W-1:0] exp_bytes [DEPTH];
+  logic [BYTES_W-1:0] beat_bytes;
+  logic [AXIS_KEEP_W-1:0] exp_keep;
   logic               second;
   logic               head_end;
   logic               handshake;
@@ -73,11 +77,17 @@ module tgl_order_sva
   assign handshake = tvalid && tready && tkeep != '0 && !beat_rescore;
   assign head_end = !exp_two[rd_ptr] || second;
   assign re_end = handshake && head_end;
+  assign beat_bytes = second ? exp_bytes[rd_ptr] - BYTES_W'(AXIS_KEEP_W) : exp_bytes[rd_ptr];
+
+  always_comb begin
+    for (int index = 0; index < AXIS_KEEP_W; index++) exp_keep[index] = BYTES_W'(index) < beat_bytes;
+  end
 
   always_ff @(posedge clk) begin
     if (re_valid) begin
       exp_sb[wr_ptr]  <= re_sb;
       exp_two[wr_ptr] <= int'(re_sb.layers) * bits_per_symbol(re_sb.modulation) > AXIS_KEEP_W;
+      exp_bytes[wr_ptr] <= BYTES_W'(int'(re_sb.layers) * bits_per_symbol(re_sb.modulation));
     end
   end
 
@@ -106,7 +116,18 @@ module tgl_order_sva
   else $error("m_llr beat of RE %0d of slot %0d out of admission order", exp_sb[rd_ptr].re_index,
               exp_sb[rd_ptr].slot);
 
+  assert property (@(posedge clk) disable iff (reset) handshake |-> tkeep == exp_keep)
+  else $error("m_llr beat of RE %0d of slot %0d with TKEEP %h, expected %h for %0d layers",
+              exp_sb[rd_ptr].re_index, exp_sb[rd_ptr].slot, tkeep, exp_keep, exp_sb[rd_ptr].layers);
+
+  // JOB HAND-OVER
+  logic [PTR_W-1:0] next_ptr;  // RE admitted after the head
+
+  assign next_ptr = (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+
   // COVERAGE
+  cover property (@(posedge clk) re_end && tlast && held >= (PTR_W + 1)'(2) &&
+                  exp_sb[next_ptr].layers != exp_sb[rd_ptr].layers);
   cover property (@(posedge clk) re_end && tlast && exp_sb[rd_ptr].lane);
   cover property (@(posedge clk) re_end && tlast && !exp_sb[rd_ptr].lane);
 
