@@ -42,16 +42,21 @@ for mutant in "${mutants[@]}"; do
     continue
   fi
 
+  # An induction proof's base case is too short to reach most faults, so where the proof file has a
+  # bmc task the counterexample comes from it. The prove task, which holds the same properties, can
+  # then not pass.
+  task=prove
+  grep -qx bmc "formal/tgl_$proof.sby" && task=bmc
   $make_cmd --no-print-directory -C "$root" "formal-$proof" BUILD_DIR="$work/build" \
-    FORMAL_RTL="$work/rtl" FORMAL_TASKS=prove > "$work/make.log" 2>&1
+    FORMAL_RTL="$work/rtl" FORMAL_TASKS=$task > "$work/make.log" 2>&1
   # Only a counterexample counts, not a timeout or a tool error.
-  status=$(cat "$work/build/formal/$proof/run_prove/status" 2>/dev/null || true)
+  status=$(cat "$work/build/formal/$proof/run_$task/status" 2>/dev/null || true)
   if [ "${status%% *}" = FAIL ]; then
-    assertion=$(grep -hE "failed assertion" "$work/build/formal/$proof/run_prove/logfile.txt" | head -n 1 |
+    assertion=$(grep -hE "failed assertion" "$work/build/formal/$proof/run_$task/logfile.txt" | head -n 1 |
       sed 's/.*failed assertion //')
-    echo "mutant $name: proof $proof failed as expected, $assertion"
+    echo "mutant $name: proof $proof failed as expected ($task task), $assertion"
   else
-    echo "mutant $name: proof $proof ended ${status:-without a result}, not with a counterexample"
+    echo "mutant $name: proof $proof ended ${status:-without a result} ($task task), not with a counterexample"
     failed_to_fail=1
   fi
 done
