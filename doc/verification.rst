@@ -126,7 +126,7 @@ Measurements print ``FIGURE`` lines into the test logs. The README quotes them w
 Formal proofs
 -------------
 
-``make formal`` runs nine SymbiYosys proofs on the product's own RTL, with reduced size parameters set in each harness: ``RE_CREDITS_P = 4``, ``RUN_RES_P = 4``, ``LOAD_LEAD_P = 4`` (2 in the order proof), ``JOB_DEPTH_P = 4``, two PRB runs, two rescore jobs and four PRBs per bank.
+``make formal`` runs nine SymbiYosys proofs on the product's own RTL, with reduced size parameters set in each harness: ``RE_CREDITS_P = 4``, ``RUN_RES_P = 4``, ``LOAD_LEAD_P = 4`` (2 in the order proof), ``JOB_DEPTH_P = 4``, two PRB runs, two rescore jobs and four PRBs per bank. A job of the ingress harness has one or two PRBs and one or two symbols (4 to 16 REs), and a job of the order harness has one PRB and one symbol (4 REs). Every job takes its own layer count (1 to 8) and modulation.
 
 ==================  ===============================================  ===========================
 Proof               Properties                                       Kind
@@ -142,13 +142,38 @@ ingress_re          RE lanes, pacing, load lead, credits             PDR
 ingress_re_iter     the same with the iterative pass                 PDR
 ctx_state           a context is claimed only when FREE, made READY  PDR
                     only by its owner and freed only by its owner
-order               result timing and sideband, credits, m_llr in    BMC, depth 26
-                    admission order
-ingress_order       job order and RE numbering through admission     BMC, depth 26
-ingress_order_iter  the same with the iterative pass                 BMC, depth 26
+order               credits, m_llr in admission order with the       k-induction, depth 3
+                    tag, TLAST and TKEEP of its job
+ingress_order       job order, RE numbering, layer count and         k-induction, depth 6
+                    modulation through admission
+ingress_order_iter  the same with the iterative pass                 k-induction, depth 6
 ==================  ===============================================  ===========================
 
-The k-induction harnesses tie every pipeline place to a reference queue, and those invariants exist only in the proofs. Every other property is also a concurrent assertion bound into every simulation (``formal/*_sva.sv``). A depth of 26 covers one job from s_re to m_llr. ``make formal-mutants`` plants a fault for each proof in a copy of the RTL and requires every proof to fail on its fault.
+The k-induction harnesses tie every pipeline place to a reference queue, and those invariants exist only in the proofs. Every other property is also a concurrent assertion bound into every simulation (``formal/*_sva.sv``). ``make formal-mutants`` plants a fault for each proof in a copy of the RTL and requires every proof to fail on its fault.
+
+The three ordering proofs are unbounded, so at these sizes they hold across any number of jobs back to back, whatever their layer counts. The harness lists each job when it is first offered and follows one cursor (job, RE index) along every place an RE or run can sit, in RE order:
+
+* the offered job and the run generator, whose run count so far must match the PRB and symbol counters left;
+* the queued runs, each with a shadow of its job and run number kept by the harness, because a run carries neither;
+* the binder's RE index and subcarrier, the RE FIFO and the admitted RE;
+* in the order proof, the admitted REs not yet out, with the detection pipeline, the egress input register, the result buffer, the read in flight, the hold register and the output register each tied to its admission slot, as in the egress proof.
+
+Each place must hold the fields of its reference job and continue the cursor where the place before it ended. The job count between m_llr and the job port stays within the harness's list (four jobs in the ingress harness, eight in the order harness, where the induction step found four too few), and the credits plus the admitted REs not yet out equal ``RE_CREDITS_P``.
+
+The cover tasks show two jobs of different layer counts meeting in the pipe:
+
+==================  ==========================================================  =====
+Proof               Cover                                                       Step
+==================  ==========================================================  =====
+ingress_order       first RE of a job admitted ``RE_CYCLES`` after the last RE  26
+                    of a job with another layer count
+ingress_order       last RE of a second job whose layer count differs           38
+order               last m_llr beat of a job while the next job's first RE,     25
+                    with another layer count, is admitted
+order               last m_llr beat of a second job whose layer count differs   41
+==================  ==========================================================  =====
+
+The ingress_order_iter proof reaches the same steps as ingress_order. The cover depths are 40 for the ingress proofs and 44 for the order proof. The base cases of the prove tasks are only 6 and 3 cycles deep, so each of the three also has a ``bmc`` task to the cover depth, which ``make formal-mutants`` runs to get the planted fault's counterexample. The cover and bmc tasks leave the invariants out (``INDUCTION = 0``), which only shortens their runs.
 
 Mutants
 -------
