@@ -15,7 +15,7 @@ bmc: depth 44
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
-bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
