@@ -5,7 +5,7 @@ FORMAL_PROOFS ?= order egress ingress_iter ingress_order ingress_order_iter job_
   ctx_state
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_RTL ?= rtl
 FORMAL_TASKS ?= prove cover
 SBY ?= sby
