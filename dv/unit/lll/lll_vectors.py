@@ -49,6 +49,8 @@ def draw_channel(rng, kind, layers, ports):
         h[:] = 0
     elif kind == "full_scale":
         h = 15.99 * np.sign(h.real) + 15.99j * np.sign(h.imag)
+    elif kind == "zero_column" and layers >= 2:
+        h[:, 1] = 0
     if kind != "full_scale":
         norm = np.sqrt((np.abs(h) ** 2).sum(axis=0)).max()
         if norm > COLUMN_NORM_MAX:
@@ -68,6 +70,8 @@ def meets(want, reduced, events):
         return True
     if want == "slow":
         return reduced["iterations"] >= SLOW_ITERATIONS and not reduced["overflow"]
+    if want == "cap_degenerate":
+        return bool(reduced["cap_reached"]) and bool(reduced["degenerate"])
     if want in events:
         return events[want] > 0
     return bool(reduced[want])
@@ -207,6 +211,10 @@ def plan(rng):
     phases["random"] += [spec("equal_columns", 8, 16, QPSK, 16, 16), spec("zero", 4, 4, QAM16, 0, 16),
                          spec("zero", 8, 16, QPSK, 16384, 255), spec("full_scale", 8, 16, QAM64, 0, 16),
                          spec("full_scale", 1, 16, QPSK, 0, 16), spec("rayleigh", 1, 1, QPSK, 65535, 16)]
+
+    # a zero column at sigma^2 = 0, ending both capped and degenerate
+    for layers, ports, modulation, cap in ((3, 5, QAM16, 1), (4, 4, QAM64, 2), (6, 12, QPSK, 1), (8, 16, QAM16, 3)):
+        phases["random"].append(spec("zero_column", layers, ports, modulation, 0, cap, "cap_degenerate"))
 
     # overflow of the row sum limit or of an entry
     phases["random"] += [spec("heavy", 8, 16, QAM256, 16, 16, "overflow"),

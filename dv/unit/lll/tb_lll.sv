@@ -544,6 +544,7 @@ module tb_lll;
     int cap_seen[4];
     int overflow_seen;
     int degenerate_seen;
+    int cap_degenerate_seen;
     int first_swaps_seen;
     int later_swaps_seen;
     int waits_seen;
@@ -573,6 +574,7 @@ module tb_lll;
     cap_seen = '{0, 0, 0, 0};
     overflow_seen = 0;
     degenerate_seen = 0;
+    cap_degenerate_seen = 0;
     for (int c = 0; c < contexts; c++) begin
       lll_status_t status;
       mat_hdr_t hdr;
@@ -589,12 +591,14 @@ module tb_lll;
       end
       overflow_seen += int'(status.overflow);
       degenerate_seen += int'(status.degenerate);
+      cap_degenerate_seen += int'(status.cap_reached && status.degenerate);
     end
 
     $display("tb_lll: %0d of %0d contexts checked, %0d differ from the model, %0d lost to resets",
              checked, contexts, mismatches, lost);
-    $display("tb_lll: CAP at caps 0, 1, 16 and 255: %0d %0d %0d %0d, OVERFLOW %0d, DEGENERATE %0d",
-             cap_seen[0], cap_seen[1], cap_seen[2], cap_seen[3], overflow_seen, degenerate_seen);
+    $display("tb_lll: CAP at caps 0, 1, 16 and 255: %0d %0d %0d %0d, OVERFLOW %0d, DEGENERATE %0d, both %0d",
+             cap_seen[0], cap_seen[1], cap_seen[2], cap_seen[3], overflow_seen, degenerate_seen,
+             cap_degenerate_seen);
     $display("tb_lll: monitor checked %0d contexts, %0d failed its invariants", monitor_checked,
              monitor_failed);
     $display("FIGURE lll_latency_worst %0d cycles", latency_worst);
@@ -688,7 +692,8 @@ module tb_lll;
            monitor_failed,
            checked
            ));
-    if (cap_seen[0] == 0 || cap_seen[1] == 0 || cap_seen[2] == 0 || overflow_seen == 0 || degenerate_seen == 0)
+    if (cap_seen[0] == 0 || cap_seen[1] == 0 || cap_seen[2] == 0 || overflow_seen == 0 || degenerate_seen == 0 ||
+        cap_degenerate_seen == 0)
       fail("a status flag of the plan was never reported");
 
     if (failures == 0) $display("TEST PASSED");
