@@ -151,7 +151,7 @@ module tgl_bounds_check
   else $error("bounds differ from T^-1 or leave [-127, 127]");
 
   // COVERAGE
-  cover property (@(posedge clk) out_valid && !out_ready && out_kind == PREP_BOUNDS);
+  cover property (@(posedge clk) disable iff (reset) out_valid && !out_ready && out_kind == PREP_BOUNDS);
   cover property (@(posedge clk) in_valid && in_ready && in_kind == PREP_TINV ##1 in_valid && in_ready);
 
 endmodule

@@ -320,7 +320,7 @@ module tgl_ingress_check
   // COVERAGE
   cover property (@(posedge clk) run_start && ctx_re_trigger);
   cover property (@(posedge clk) re_valid && re_sb.erasure);
-  cover property (@(posedge clk) re_valid && re_sb.error && !re_sb.erasure);
+  cover property (@(posedge clk) disable iff (in_reset) re_valid && re_sb.error && !re_sb.erasure);
   cover property (@(posedge clk) mat_valid && !mat_ready);
   cover property (@(posedge clk) ctx_ch_claim);
   cover property (@(posedge clk) rsc_valid);

@@ -344,7 +344,7 @@ module tgl_lll_check
   cover property (@(posedge clk) out_valid && out_last && out_status.cap_reached);
   cover property (@(posedge clk) out_valid && out_last && out_status.overflow);
   cover property (@(posedge clk) out_valid && out_last && out_status.degenerate);
-  cover property (@(posedge clk) out_valid && out_ready && out_last && latency_clean);
+  cover property (@(posedge clk) disable iff (reset) out_valid && out_ready && out_last && latency_clean);
   cover property (@(posedge clk) out_valid && out_last && out_status.cap_reached && out_status.degenerate);
 
 endmodule
