@@ -596,9 +596,9 @@ module tb_lll;
 
     $display("tb_lll: %0d of %0d contexts checked, %0d differ from the model, %0d lost to resets",
              checked, contexts, mismatches, lost);
-    $display("tb_lll: CAP at caps 0, 1, 16 and 255: %0d %0d %0d %0d, OVERFLOW %0d, DEGENERATE %0d, both %0d",
-             cap_seen[0], cap_seen[1], cap_seen[2], cap_seen[3], overflow_seen, degenerate_seen,
-             cap_degenerate_seen);
+    $display("tb_lll: CAP at caps 0, 1, 16 and 255: %0d %0d %0d %0d, OVERFLOW %0d, DEGENERATE %0d",
+             cap_seen[0], cap_seen[1], cap_seen[2], cap_seen[3], overflow_seen, degenerate_seen);
+    $display("tb_lll: CAP and DEGENERATE together %0d", cap_degenerate_seen);
     $display("tb_lll: monitor checked %0d contexts, %0d failed its invariants", monitor_checked,
              monitor_failed);
     $display("FIGURE lll_latency_worst %0d cycles", latency_worst);
@@ -692,8 +692,8 @@ module tb_lll;
            monitor_failed,
            checked
            ));
-    if (cap_seen[0] == 0 || cap_seen[1] == 0 || cap_seen[2] == 0 || overflow_seen == 0 || degenerate_seen == 0 ||
-        cap_degenerate_seen == 0)
+    if (cap_seen[0] == 0 || cap_seen[1] == 0 || cap_seen[2] == 0 || overflow_seen == 0 ||
+        degenerate_seen == 0 || cap_degenerate_seen == 0)
       fail("a status flag of the plan was never reported");
 
     if (failures == 0) $display("TEST PASSED");
