@@ -43,7 +43,8 @@ unit_kbest       full-rate runs over every K, L and modulation, ties, centers ou
                  bounds, narrow and shifted bounds, bit-exact lists and per-stage latency
 unit_lll         the reduction unit against the model on contexts over every layer count,
                  modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
-                 zero and overflowing channels, contexts searched for the longest loops, at full
+                 zero and overflowing channels, zero-column channels at sigma^2 = 0 that end
+                 both capped and degenerate, contexts searched for the longest loops, at full
                  rate and back to back, with backpressure, a reset and a datapath reset in
                  mid-traffic, the reduction monitor on every context, and the latency of every
                  timed context required to equal the formula of its events (doc/design.rst),
@@ -121,6 +122,11 @@ iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, 
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
                                        whose metric differences reach 1,024 and more, with products below
                                        and above the 2^40 cut (the model fails the case if it falls short)
+iter_push_on_pop                       40 groups of a rescore job and three detect jobs, the a priori
+                                       LLRs held until the first detect job streams and then decoded for
+                                       123 cycles, so the next rescore job is pushed within a few cycles
+                                       of the head job's pop and exactly on it in several groups (the
+                                       case is written by ``dv/tests/iter_push_on_pop.py``)
 iter_hard_reset_store                  rst_n in the middle of a store job and then of a rescore job
 iter_soft_reset_store                  soft reset in the middle of a store and of a rescore with every
                                        input stalled
@@ -242,6 +248,10 @@ Cover points
 * Erasures and a trigger in the cycle a run starts (ingress checker), and window entries with the error mark alone (iterative pass checker).
 * Rescored REs issued two cycles apart, and an a priori response held while the rescore pipeline works on the second half of an RE (iterative pass checker).
 * RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
+* A rescore job pushed in the cycle the head job pops (FIFO checker on the rescore job FIFO), reached by ``iter_push_on_pop``.
+* A reduction that ends both capped and degenerate (reduction checker), reached in ``unit_lll`` and by ``lll_cap_degenerate``.
+
+The excluded cover points of the bounds, reduction and ingress checkers are disabled in reset, so their arguments cover the reset cycles as well. The RAM checker has no reset input.
 
 Not covered
 -----------
