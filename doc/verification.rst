@@ -257,7 +257,7 @@ Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
-* Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model at the ends of the input ranges found none above 2^19.1, and we have no stimulus that reaches them.
+* Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model at the ends of the input ranges found none above 2^19.1, and we have no stimulus that reaches them. The word lengths alone allow them, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat, because the design sends a context's prep beats back to back.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
 * No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 16d657e), so the limit is checked but its worst case is not provoked.
