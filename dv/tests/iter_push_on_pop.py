@@ -1,15 +1,11 @@
-"""Writes the case dv/tests/cases/iter_push_on_pop.json.
-
-Each rescore job is followed by three detect jobs, and its a priori LLRs are held until the first of
-them streams. The next rescore job is pushed when the second detect job starts, about 145 cycles later,
-so a decoding time of 123 cycles puts the head job's last window read within a few cycles of that push.
-The s_apr gaps move the read by up to ten cycles from group to group, and the push lands exactly on the
-pop in several of the 40 groups.
-"""
 import argparse
 import json
 import os
 
+# Each rescore job's a priori LLRs are held until the first detect job behind it streams, and the next
+# rescore job is pushed about 145 cycles later, when the second one starts. A decoding time of 123 cycles
+# puts the head job's last window read within a few cycles of that push, and the s_apr gaps spread it
+# over the groups, so some pushes land exactly on the pop.
 GROUPS = 40
 DECODER_DELAY = 123
 SHAPE = {"layers": 1, "ports": 2, "modulation": "QPSK", "k": 2}
