@@ -86,12 +86,19 @@ module tgl_ctx
   logic        [          2:0] llr_rbeat;
   logic                        llr_rentry;
 
-  // READBACK QUERY SIGNALS
+  // READBACK SIGNALS
   logic                        rb_req_bank;
   logic        [    PRB_W-1:0] rb_req_prb;
   ctx_state_e                  rb_ctx_state;
   logic        [   SLOT_W-1:0] rb_ctx_owner;
-  logic        [         31:0] rb_state_word;
+  logic                        rb_rot_read;
+  logic                        rb_tree_read;
+  logic                        rb_llr_read;
+  logic                        rb_xform_read;
+  logic        [   ROT_AW-1:0] rb_rot_addr;
+  logic        [    CTX_W-1:0] rb_ctx;
+  logic        [ XFORM_AW-1:0] rb_xform_addr;
+  logic        [          7:0] rb_word;  // low byte of the word index
 
   // WRITE SIDE SIGNALS
   logic                        rot_we;
@@ -237,161 +244,59 @@ module tgl_ctx
       .llr_entry      (llr_rentry)
   );
 
-  // READBACK REQUEST
-  typedef enum logic [2:0] {
-    RB_IDLE,
-    RB_WAIT,
-    RB_PORT,
-    RB_READ,
-    RB_ACK
-  } rb_state_e;
+  // READBACK
+  logic [   PREP_W-1:0] rb_rot_rdata;
+  logic [   PREP_W-1:0] rb_xform_rdata;
+  logic [         31:0] tree_rb_word  [GROUPS];
+  logic [LLR_REC_W-1:0] llr_record;
 
-  typedef enum logic [2:0] {
-    RB_NONE,
-    RB_ROT,
-    RB_TREE,
-    RB_LLR,
-    RB_XFORM
-  } rb_target_e;
-
-  localparam logic [3:0] RB_FIELD_ROWS = 4'd0;
-  localparam logic [3:0] RB_FIELD_TREE = 4'd1;
-  localparam logic [3:0] RB_FIELD_LLR = 4'd2;
-  localparam logic [3:0] RB_FIELD_ROT = 4'd3;
-  localparam logic [3:0] RB_FIELD_TINV = 4'd4;
-  localparam logic [3:0] RB_FIELD_STATUS = 4'd5;
-  localparam logic [3:0] RB_FIELD_STATE = 4'hF;
-  localparam int RB_T_FIRST = 16;  // field 2 word of T[0][0..3]
-
-  rb_state_e                 rb_state;
-  rb_target_e                rb_target;
-  logic       [  ROT_AW-1:0] rb_rot_addr;
-  logic       [   CTX_W-1:0] rb_ctx;
-  logic       [XFORM_AW-1:0] rb_xform_addr;
-  logic       [         3:0] rb_field;
-  logic       [        11:0] rb_word;
-  logic       [        31:0] rb_data_q;
-  logic                      rb_free;
-  logic                      rb_issue;
-
-  logic       [         3:0] rb_req_field;
-  logic       [        11:0] rb_req_word;
-  logic       [        11:0] rb_req_t_word;  // word within the T or Tinv block
-  logic                      rb_req_in_range;
-  logic       [   CTX_W-1:0] rb_req_ctx;
-  rb_target_e                rb_req_target;
-  logic       [         4:0] rb_req_beat;
-  logic       [         2:0] rb_req_xform_word;
-  logic       [        31:0] rb_req_word_now;  // answer that needs no memory
-
-  assign rb_req_prb = rb.addr[PRB_W-1:0];
-  assign rb_req_bank = rb.addr[9];
-  assign rb_req_field = rb.addr[15:12];
-  assign rb_req_word = rb.addr[27:16];
-  assign rb_req_in_range = int'(rb_req_bank) < NUM_BANKS && int'(rb_req_prb) < NUM_PRB;
-  assign rb_req_ctx = CTX_W'(int'(rb_req_prb) + (rb_req_bank ? NUM_PRB : 0));
-  assign rb_req_t_word = rb_req_field == RB_FIELD_LLR ? rb_req_word - 12'(RB_T_FIRST) : rb_req_word;
-
-  // Words that hold no stored bit, and T and Tinv of a build without the reduction, are answered
-  // without a memory access.
-  always_comb begin
-    rb_req_target = RB_NONE;
-    rb_req_beat = '0;
-    rb_req_xform_word = '0;
-    rb_req_word_now = '0;
-    if (rb_req_in_range) begin
-      case (rb_req_field)
-        RB_FIELD_ROWS: begin
-          if (rb_req_word < 12'(MAX_LEVELS * MAX_LEVELS)) rb_req_target = RB_ROT;
-          rb_req_beat = {1'b0, rb_req_word[7:4]};
-        end
-        RB_FIELD_TREE: begin
-          if (rb_req_word < 12'(MAX_LEVELS * MAX_LEVELS) &&
-              (rb_req_word[3:0] < rb_req_word[7:4] || rb_req_word[3:0] == 4'd15)) begin
-            rb_req_target = RB_TREE;
-          end
-        end
-        RB_FIELD_LLR, RB_FIELD_TINV: begin
-          if (rb_req_field == RB_FIELD_LLR && rb_req_word < 12'd3) begin
-            rb_req_target = RB_LLR;
-          end else if ((rb_req_field == RB_FIELD_TINV || rb_req_word >= 12'(RB_T_FIRST)) &&
-                       rb_req_t_word < 12'(MAX_LEVELS * 4)) begin
-            if (LR_EN != 0) begin
-              rb_req_target = RB_XFORM;
-              rb_req_xform_word = {rb_req_field == RB_FIELD_TINV, rb_req_t_word[5:4]};
-            end else if (rb_req_t_word[5:4] == rb_req_t_word[1:0]) begin
-              rb_req_word_now = 32'd1 << (8 * rb_req_t_word[3:2]);
-            end
-          end
-        end
-        RB_FIELD_ROT: begin
-          if (rb_req_word < 12'(2 * MAX_LEVELS)) rb_req_target = RB_ROT;
-          rb_req_beat = rb_req_word < 12'(MAX_LEVELS) ? 5'(ROT_BEAT_DISP) : 5'(ROT_BEAT_RECIP);
-        end
-        RB_FIELD_STATUS: begin
-          if (LR_EN != 0 && rb_req_word == '0) rb_req_target = RB_LLR;
-        end
-        RB_FIELD_STATE: begin
-          if (rb_req_word == '0) rb_req_word_now = rb_state_word;
-        end
-        default: rb_req_target = RB_NONE;
-      endcase
-    end
-  end
-
-  always_comb begin
-    case (rb_target)
-      RB_ROT:  rb_free = !rot_busy[rb_rot_addr[0]] && !(rot_we && rot_waddr[0] == rb_rot_addr[0]);
-      RB_TREE: rb_free = !tree_read[rb_word[7:6]] && !(tree_we && tree_wgroup == rb_word[7:6]);
-      RB_LLR:  rb_free = !llr_read && !llr_we;
-      RB_XFORM: begin
-        rb_free = !xform_busy[rb_xform_addr[0]] &&
-            !(xform_we && xform_waddr[0] == rb_xform_addr[0]);
-      end
-      default: rb_free = 1'b1;
-    endcase
-  end
-
-  assign rb_issue = rb_state == RB_WAIT && rb_target != RB_NONE && rb_free;
-
-  // The rotation memory answers one cycle later than the others, behind its port register.
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.dp_reset) begin
-      rb_state <= RB_IDLE;
-    end else begin
-      case (rb_state)
-        RB_IDLE: if (rb.req) rb_state <= RB_WAIT;
-        RB_WAIT: begin
-          if (rb_target == RB_NONE) rb_state <= RB_ACK;
-          else if (rb_free) rb_state <= rb_target == RB_ROT ? RB_PORT : RB_READ;
-        end
-        RB_PORT: rb_state <= RB_READ;
-        RB_READ: rb_state <= RB_ACK;
-        default: rb_state <= RB_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rb_state == RB_IDLE && rb.req) begin
-      rb_target <= rb_req_target;
-      rb_ctx <= rb_req_ctx;
-      rb_rot_addr <= ROT_AW'(rb_req_ctx) * ROT_AW'(ROT_BEATS) + ROT_AW'(rb_req_beat);
-      rb_xform_addr <= {rb_req_ctx, rb_req_xform_word};
-      rb_field <= rb_req_field;
-      rb_word <= rb_req_field == RB_FIELD_LLR && rb_req_word >= 12'(RB_T_FIRST) ?
-          rb_req_t_word : rb_req_word;
-    end
-  end
-
-  assign rb.ack  = rb_state == RB_ACK;
-  assign rb.data = rb_data_q;
+  tgl_ctx_readback #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_PRB  (NUM_PRB),
+      .LR_EN    (LR_EN),
+      .CTX_W    (CTX_W),
+      .ROT_AW   (ROT_AW),
+      .XFORM_AW (XFORM_AW),
+      .LLR_REC_W(LLR_REC_W),
+      .BANKS    (BANKS)
+  ) u_readback (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dp_reset   (ctl.dp_reset),
+      .rb         (rb),
+      .query_bank (rb_req_bank),
+      .query_prb  (rb_req_prb),
+      .query_state(rb_ctx_state),
+      .query_owner(rb_ctx_owner),
+      .rot_busy   (rot_busy),
+      .rot_we     (rot_we),
+      .rot_wbank  (rot_waddr[0]),
+      .tree_read  (tree_read),
+      .tree_we    (tree_we),
+      .tree_wgroup(tree_wgroup),
+      .llr_read   (llr_read),
+      .llr_we     (llr_we),
+      .xform_busy (xform_busy),
+      .xform_we   (xform_we),
+      .xform_wbank(xform_waddr[0]),
+      .rot_issue  (rb_rot_read),
+      .tree_issue (rb_tree_read),
+      .llr_issue  (rb_llr_read),
+      .xform_issue(rb_xform_read),
+      .rot_addr   (rb_rot_addr),
+      .ctx        (rb_ctx),
+      .xform_addr (rb_xform_addr),
+      .word       (rb_word),
+      .rot_rdata  (rb_rot_rdata),
+      .tree_word  (tree_rb_word),
+      .xform_rdata(rb_xform_rdata),
+      .llr_record (llr_record)
+  );
 
   // ROTATION MEMORY
   // Even and odd words sit in separate banks. A load reads them in turn, so a write waits at most
   // one cycle for its bank instead of the whole load. Each bank has its own port register, so no
   // select sits between a register and the macro pins and the address fanout is split.
-  logic              rot_rb_read;
   logic [PREP_W-1:0] rot_bank_rdata   [BANKS];
   logic              rot_port_read;
   logic              rot_return;
@@ -402,9 +307,6 @@ module tgl_ctx
   logic              rot_port_entry;
   logic              rot_return_entry;
 
-  logic [PREP_W-1:0] rb_rot_rdata;
-
-  assign rot_rb_read  = rb_issue && rb_target == RB_ROT;
   assign rb_rot_rdata = rot_bank_rdata[rb_rot_addr[0]];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_rot_bank
@@ -418,7 +320,7 @@ module tgl_ctx
 
     assign read_here = rot_read && rot_raddr[0] == 1'(bank);
     assign write_here = rot_we && rot_waddr[0] == 1'(bank);
-    assign readback_here = rot_rb_read && rb_rot_addr[0] == 1'(bank);
+    assign readback_here = rb_rot_read && rb_rot_addr[0] == 1'(bank);
     assign rot_busy[bank] = read_here;
 
     always_ff @(posedge clk) begin
@@ -476,8 +378,6 @@ module tgl_ctx
   end
 
   // TREE MEMORIES
-  logic [31:0] tree_rb_word[GROUPS];
-
   for (genvar group = 0; group < GROUPS; group++) begin : g_tree
     localparam int RAW_W = group_width(group);
     localparam int DEPTH = mem_depth(NUM_CTX, RAW_W);
@@ -495,7 +395,7 @@ module tgl_ctx
     logic [             31:0] rb_word_k    [4];
 
     assign write = tree_we && tree_wgroup == 2'(group);
-    assign rb_read = rb_issue && rb_target == RB_TREE && rb_word[7:6] == 2'(group);
+    assign rb_read = rb_tree_read && rb_word[7:6] == 2'(group);
     assign en = tree_read[group] || write || rb_read;
     assign addr = tree_read[group] ? $bits(
         addr
@@ -600,10 +500,9 @@ module tgl_ctx
   logic      [$clog2(LLR_DEPTH)-1:0] llr_addr;
   logic      [        LLR_WIDTH-1:0] llr_rdata;
   logic                              llr_return;
-  logic      [        LLR_REC_W-1:0] llr_record;
   llr_base_t                         llr_base;
 
-  assign llr_en = llr_read || llr_we || (rb_issue && rb_target == RB_LLR);
+  assign llr_en = llr_read || llr_we || rb_llr_read;
   assign llr_addr = llr_read ? $bits(
       llr_addr
   )'(llr_raddr) : llr_we ? $bits(
@@ -636,7 +535,6 @@ module tgl_ctx
   // TRANSFORM MEMORY
   // Banked like the rotation memory, so a T or Tinv write waits at most one cycle for a load.
   logic [PREP_W-1:0] xform_rdata;
-  logic [PREP_W-1:0] rb_xform_rdata;
   logic              xform_return;
   logic              xform_return_bank;
 
@@ -651,7 +549,7 @@ module tgl_ctx
 
       assign read_here = xform_read && xform_raddr[0] == 1'(bank);
       assign write_here = xform_we && xform_waddr[0] == 1'(bank);
-      assign readback_here = rb_issue && rb_target == RB_XFORM && rb_xform_addr[0] == 1'(bank);
+      assign readback_here = rb_xform_read && rb_xform_addr[0] == 1'(bank);
       assign xform_busy[bank] = read_here;
       assign addr = XFORM_BANK_AW'(
           (read_here ? xform_raddr : write_here ? xform_waddr : rb_xform_addr) >> 1);
@@ -678,7 +576,7 @@ module tgl_ctx
     assign rb_xform_rdata = '0;
     assign xform_busy = '0;
     assign unused_xform = xform_we ^ (^xform_waddr) ^ (^xform_wdata) ^ (^xform_raddr) ^
-        (^rb_xform_addr) ^ xform_return_bank;
+        (^rb_xform_addr) ^ rb_xform_read ^ xform_return_bank;
   end
 
   // LLR LOADS
@@ -705,52 +603,6 @@ module tgl_ctx
       llr_ld.beat  <= llr_return_beat;
       llr_ld.entry <= llr_return_entry;
       llr_ld.data  <= xform_return ? xform_rdata : PREP_W'(llr_base);
-    end
-  end
-
-  // READBACK DATA
-  // The state word is captured with the request, since the state vector sits in flops.
-  assign rb_state_word = {7'd0, rb_ctx_owner, 14'd0, 2'(rb_ctx_state)};
-
-  lll_status_t rb_status;
-
-  if (LR_EN != 0) begin : g_rb_status
-    assign rb_status = llr_record[LLR_REC_W-1:BASE_W];
-  end else begin : g_rb_no_status
-    assign rb_status = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rb_state == RB_IDLE && rb.req) begin
-      rb_data_q <= rb_req_word_now;
-    end else if (rb_state == RB_READ) begin
-      rb_data_q <= '0;
-      case (rb_target)
-        RB_ROT: begin
-          if (rb_field == RB_FIELD_ROWS) begin
-            rb_data_q <= rb_rot_rdata[32*rb_word[3:0]+:32];
-          end else if (rb_word < 12'(MAX_LEVELS)) begin
-            rb_data_q <= {16'd0, rb_rot_rdata[DATA_W*rb_word[3:0]+:DATA_W]};
-          end else begin
-            rb_data_q <= 32'(rb_rot_rdata[RECIP_W*rb_word[3:0]+:RECIP_W]);
-          end
-        end
-        RB_TREE:  rb_data_q <= tree_rb_word[rb_word[7:6]];
-        RB_XFORM: rb_data_q <= rb_xform_rdata[32*rb_word[3:0]+:32];
-        default: begin
-          if (rb_field == RB_FIELD_STATUS) begin
-            rb_data_q <= 32'({
-              rb_status.degenerate, rb_status.overflow, rb_status.cap_reached, rb_status.swaps
-            });
-          end else begin
-            case (rb_word[1:0])
-              2'd0: rb_data_q <= 32'(llr_base.perm);
-              2'd1: rb_data_q <= 32'(llr_base.sigma2);
-              default: rb_data_q <= 32'(llr_base.inv_s2);
-            endcase
-          end
-        end
-      endcase
     end
   end
 

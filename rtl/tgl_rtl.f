@@ -48,6 +48,7 @@ rtl/tgl_prep_pass.sv
 rtl/tgl_ctx_state.sv
 rtl/tgl_ctx_write.sv
 rtl/tgl_ctx_sched.sv
+rtl/tgl_ctx_readback.sv
 rtl/tgl_ctx.sv
 rtl/tgl_rot.sv
 rtl/tgl_kbest_enum.sv
