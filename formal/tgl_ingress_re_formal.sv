@@ -344,22 +344,22 @@ module tgl_ingress_re_formal
 
     always_comb begin
       if (checking) begin
-        assert (u_dut.g_iter.range_wr == ranges_wr[RSC_PTR_W-1:0]);
-        assert (u_dut.g_iter.range_rd == ranges_rd[RSC_PTR_W-1:0]);
-        assert (u_dut.g_iter.range_count == ranges_held);
-        assert (u_dut.g_iter.store_total == store_sum);
+        assert (u_dut.u_rsc.g_iter.range_wr == ranges_wr[RSC_PTR_W-1:0]);
+        assert (u_dut.u_rsc.g_iter.range_rd == ranges_rd[RSC_PTR_W-1:0]);
+        assert (u_dut.u_rsc.g_iter.range_count == ranges_held);
+        assert (u_dut.u_rsc.g_iter.store_total == store_sum);
         for (int slot = 0; slot < RSC_JOBS; slot++) begin
           if ((RSC_PTR_W + 1)'(slot_ahead[slot]) < ranges_held) begin
-            assert (u_dut.g_iter.ranges[slot].first == range_first[slot]);
-            assert (u_dut.g_iter.ranges[slot].count == (WIN_W + 1)'(range_count[slot]));
+            assert (u_dut.u_rsc.g_iter.ranges[slot].first == range_first[slot]);
+            assert (u_dut.u_rsc.g_iter.ranges[slot].count == (WIN_W + 1)'(range_count[slot]));
           end
         end
-        if (u_dut.g_iter.count_valid) begin
-          assert (offer_q && u_dut.g_iter.count_q == RE_IDX_W'(job_count));
+        if (u_dut.u_rsc.g_iter.count_valid) begin
+          assert (offer_q && u_dut.u_rsc.g_iter.count_q == RE_IDX_W'(job_count));
         end
-        if (u_dut.g_iter.check_valid) begin
-          assert (u_dut.g_iter.count_valid);
-          assert (!store_meets || u_dut.g_iter.overlap_q);
+        if (u_dut.u_rsc.g_iter.check_valid) begin
+          assert (u_dut.u_rsc.g_iter.count_valid);
+          assert (!store_meets || u_dut.u_rsc.g_iter.overlap_q);
         end
       end
     end

@@ -14,7 +14,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
+read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
 prep -top tgl_order_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -41,6 +41,7 @@ rtl/tgl_rsc_if.sv
 rtl/tgl_iter_res_if.sv
 rtl/tgl_ram_sp.sv
 rtl/tgl_fifo.sv
+rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
 rtl/tgl_egress.sv
 formal/tgl_order_formal.sv

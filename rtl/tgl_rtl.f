@@ -30,6 +30,7 @@ rtl/tgl_gain_comp.sv
 rtl/tgl_nr_recip.sv
 rtl/tgl_isqrt.sv
 rtl/tgl_sort8.sv
+rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
 rtl/tgl_ingress_ch.sv
 rtl/tgl_ingress.sv

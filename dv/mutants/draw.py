@@ -17,8 +17,8 @@ from pathlib import Path
 
 UNITS = [
     ("regs", ["rtl/tgl_regs.sv", "rtl/tgl_job_table.sv"], "unit_regs"),
-    ("ingress", ["rtl/tgl_ingress.sv", "rtl/tgl_ingress_re.sv", "rtl/tgl_ingress_ch.sv", "rtl/tgl_sort8.sv"],
-     "top_random_mixed_a"),
+    ("ingress", ["rtl/tgl_ingress.sv", "rtl/tgl_ingress_re.sv", "rtl/tgl_ingress_re_rsc.sv", "rtl/tgl_ingress_ch.sv",
+                 "rtl/tgl_sort8.sv"], "top_random_mixed_a"),
     ("qrd", ["rtl/tgl_qrd.sv", "rtl/tgl_qrd_boundary.sv", "rtl/tgl_qrd_unit.sv", "rtl/tgl_cordic_chain.sv",
              "rtl/tgl_cordic_stage.sv",
              "rtl/tgl_gain_comp.sv", "rtl/tgl_nr_recip.sv", "rtl/tgl_isqrt.sv"], "unit_qrd"),
