@@ -58,5 +58,9 @@ SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
 # FORMAT
+# The style is set here for both targets. The values are the formatter's defaults, written out so that a
+# new version cannot move them.
 FORMAT := verible-verilog-format
-FORMAT_CHECK_FLAGS := --verify
+FORMAT_STYLE := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
+FORMAT_FLAGS := $(FORMAT_STYLE) --inplace
+FORMAT_CHECK_FLAGS := $(FORMAT_STYLE) --verify
