@@ -2,6 +2,6 @@
 interface tgl_credit_if;
   logic give;  // one RE slot of the result buffer is free again
 
-  modport egress (output give);
-  modport ingress (input give);
+  modport egress(output give);
+  modport ingress(input give);
 endinterface

@@ -247,7 +247,7 @@ module tgl_ctx
   // READBACK
   logic [   PREP_W-1:0] rb_rot_rdata;
   logic [   PREP_W-1:0] rb_xform_rdata;
-  logic [         31:0] tree_rb_word  [GROUPS];
+  logic [         31:0] tree_rb_word   [GROUPS];
   logic [LLR_REC_W-1:0] llr_record;
 
   tgl_ctx_readback #(

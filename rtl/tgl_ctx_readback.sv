@@ -20,7 +20,7 @@ module tgl_ctx_readback
     tgl_rb_if.ctx rb,
 
     // STATE QUERY
-    output logic                   query_bank,
+    output logic                    query_bank,
     output logic       [ PRB_W-1:0] query_prb,
     input  ctx_state_e              query_state,
     input  logic       [SLOT_W-1:0] query_owner,
@@ -46,11 +46,11 @@ module tgl_ctx_readback
     output logic [  ROT_AW-1:0] rot_addr,
     output logic [   CTX_W-1:0] ctx,
     output logic [XFORM_AW-1:0] xform_addr,
-    output logic [         7:0] word,  // low byte of the word index
+    output logic [         7:0] word,         // low byte of the word index
 
     // READ DATA
     input logic [   PREP_W-1:0] rot_rdata,
-    input logic [         31:0] tree_word    [MAX_LEVELS / 4],
+    input logic [         31:0] tree_word  [MAX_LEVELS / 4],
     input logic [   PREP_W-1:0] xform_rdata,
     input logic [LLR_REC_W-1:0] llr_record
 );
@@ -172,8 +172,7 @@ module tgl_ctx_readback
       RB_TREE: rb_free = !tree_read[rb_word[7:6]] && !(tree_we && tree_wgroup == rb_word[7:6]);
       RB_LLR:  rb_free = !llr_read && !llr_we;
       RB_XFORM: begin
-        rb_free = !xform_busy[rb_xform_addr[0]] &&
-            !(xform_we && xform_wbank == rb_xform_addr[0]);
+        rb_free = !xform_busy[rb_xform_addr[0]] && !(xform_we && xform_wbank == rb_xform_addr[0]);
       end
       default: rb_free = 1'b1;
     endcase
@@ -211,7 +210,7 @@ module tgl_ctx_readback
     end
   end
 
-  assign rb.ack  = rb_state == RB_ACK;
+  assign rb.ack = rb_state == RB_ACK;
   assign rb.data = rb_data_q;
 
   // MEMORY READS

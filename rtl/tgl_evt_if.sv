@@ -2,28 +2,50 @@
 interface tgl_evt_if;
   import tgl_pkg::*;
 
-  logic   re_in;  // an RE admitted
-  logic   matrix_in;  // a matrix claimed its context
-  logic   re_early_last;
-  logic   re_late_last;
-  logic   ch_early_last;
-  logic   ch_late_last;
-  logic   apr_early_last;
-  logic   apr_late_last;
-  wait_e  waiting;  // what the oldest waiting job waits on
-  logic   ctx_ready;  // a context became READY
-  logic   lll_cap;
-  logic   lll_overflow;
-  logic   lll_degenerate;
-  logic   re_out;  // an RE left egress
-  logic   job_done;  // a job's last beat left egress
+  logic  re_in;  // an RE admitted
+  logic  matrix_in;  // a matrix claimed its context
+  logic  re_early_last;
+  logic  re_late_last;
+  logic  ch_early_last;
+  logic  ch_late_last;
+  logic  apr_early_last;
+  logic  apr_late_last;
+  wait_e waiting;  // what the oldest waiting job waits on
+  logic  ctx_ready;  // a context became READY
+  logic  lll_cap;
+  logic  lll_overflow;
+  logic  lll_degenerate;
+  logic  re_out;  // an RE left egress
+  logic  job_done;  // a job's last beat left egress
 
-  modport ingress (output re_in, output matrix_in, output re_early_last, output re_late_last,
-                   output ch_early_last, output ch_late_last, output apr_early_last, output apr_late_last,
-                   output waiting);
-  modport ctx (output ctx_ready, output lll_cap, output lll_overflow, output lll_degenerate);
-  modport egress (output re_out, output job_done);
-  modport regs (input re_in, input matrix_in, input re_early_last, input re_late_last, input ch_early_last,
-                input ch_late_last, input apr_early_last, input apr_late_last, input waiting, input ctx_ready,
-                input lll_cap, input lll_overflow, input lll_degenerate, input re_out, input job_done);
+  modport ingress(
+      output re_in,
+      output matrix_in,
+      output re_early_last,
+      output re_late_last,
+      output ch_early_last,
+      output ch_late_last,
+      output apr_early_last,
+      output apr_late_last,
+      output waiting
+  );
+  modport ctx(output ctx_ready, output lll_cap, output lll_overflow, output lll_degenerate);
+  modport egress(output re_out, output job_done);
+  modport regs(
+      input re_in,
+      input matrix_in,
+      input re_early_last,
+      input re_late_last,
+      input ch_early_last,
+      input ch_late_last,
+      input apr_early_last,
+      input apr_late_last,
+      input waiting,
+      input ctx_ready,
+      input lll_cap,
+      input lll_overflow,
+      input lll_degenerate,
+      input re_out,
+      input job_done
+  );
 endinterface

@@ -11,16 +11,16 @@ module tgl_ingress_re_rsc
     input logic dp_reset,
 
     // JOB AT THE POINTER
-    input logic               job_valid,
-    input logic [ SLOT_W-1:0] job_slot,
-    input pass_e              job_pass,
-    input logic [  TAG_W-1:0] job_tag,
-    input logic [  WIN_W-1:0] job_win_base,
-    input logic [  PRB_W-1:0] job_prb_count,
-    input logic [  SYM_W-1:0] job_symbols,
-    input logic [LAYER_W-1:0] job_layers,
-    input mod_e               job_modulation,
-    input logic               job_advance,
+    input logic                job_valid,
+    input logic  [ SLOT_W-1:0] job_slot,
+    input pass_e               job_pass,
+    input logic  [  TAG_W-1:0] job_tag,
+    input logic  [  WIN_W-1:0] job_win_base,
+    input logic  [  PRB_W-1:0] job_prb_count,
+    input logic  [  SYM_W-1:0] job_symbols,
+    input logic  [LAYER_W-1:0] job_layers,
+    input mod_e                job_modulation,
+    input logic                job_advance,
 
     // RUN GENERATOR
     input  logic gen_active,

@@ -2,20 +2,20 @@
 module tgl_job_table
   import tgl_pkg::*;
 #(
-  parameter int DEPTH = JOB_DEPTH,
-  parameter int CLIENTS = 3,  // channel side, RE side, egress (the last one frees entries)
-  parameter int AHEAD = 2
+    parameter int DEPTH = JOB_DEPTH,
+    parameter int CLIENTS = 3,  // channel side, RE side, egress (the last one frees entries)
+    parameter int AHEAD = 2
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              clear,  // soft reset of the table
-  input  logic              push,
-  input  job_desc_t         push_desc,
-  output logic              full,
-  output logic              empty,
-  output logic [SLOT_W:0]   count,
-  output logic [SLOT_W-1:0] push_slot,
-  tgl_job_if.server         client[CLIENTS]
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,              // soft reset of the table
+    input  logic                          push,
+    input  job_desc_t                     push_desc,
+    output logic                          full,
+    output logic                          empty,
+    output logic             [  SLOT_W:0] count,
+    output logic             [SLOT_W-1:0] push_slot,
+           tgl_job_if.server              client   [CLIENTS]
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -41,12 +41,12 @@ module tgl_job_table
   assign push_slot = head[PTR_W-1:0];
 
   // READ-AHEAD WINDOWS
-  job_desc_t         window_desc[CLIENTS][AHEAD];
-  logic [PTR_W-1:0]  window_slot[CLIENTS][AHEAD];
-  logic [AHEAD_W-1:0] window_count[CLIENTS];
-  logic [AHEAD_W-1:0] window_pending[CLIENTS];  // reads issued, not yet returned
-  logic [CLIENTS-1:0] advance;
-  logic [CLIENTS-1:0] wants;
+  job_desc_t               window_desc   [CLIENTS]                                    [AHEAD];
+  logic      [  PTR_W-1:0] window_slot   [CLIENTS]                                    [AHEAD];
+  logic      [AHEAD_W-1:0] window_count  [CLIENTS];
+  logic      [AHEAD_W-1:0] window_pending[CLIENTS];  // reads issued, not yet returned
+  logic      [CLIENTS-1:0] advance;
+  logic      [CLIENTS-1:0] wants;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client_io
     assign client[c].valid = (window_count[c] != '0);
@@ -58,12 +58,12 @@ module tgl_job_table
   end
 
   // RAM PORT
-  logic                 ram_en;
-  logic                 ram_we;
-  logic [PTR_W-1:0]     ram_addr;
-  logic [DESC_W-1:0]    ram_rdata;
-  logic [CLIENTS-1:0]   grant;
-  logic [CLIENTS-1:0]   grant_q;
+  logic                       ram_en;
+  logic                       ram_we;
+  logic [          PTR_W-1:0] ram_addr;
+  logic [         DESC_W-1:0] ram_rdata;
+  logic [        CLIENTS-1:0] grant;
+  logic [        CLIENTS-1:0] grant_q;
   logic [$clog2(CLIENTS)-1:0] rr_next;
 
   always_comb begin
@@ -84,8 +84,8 @@ module tgl_job_table
   end
 
   always_comb begin
-    ram_en = push || (grant != '0);
-    ram_we = push;
+    ram_en   = push || (grant != '0);
+    ram_we   = push;
     ram_addr = head[PTR_W-1:0];
     for (int c = 0; c < CLIENTS; c++) begin
       if (grant[c]) ram_addr = fetch_ptr[c][PTR_W-1:0];
@@ -93,15 +93,15 @@ module tgl_job_table
   end
 
   tgl_ram_sp #(
-    .DEPTH(DEPTH),
-    .WIDTH(DESC_W)
+      .DEPTH(DEPTH),
+      .WIDTH(DESC_W)
   ) u_ram (
-    .clk  (clk),
-    .en   (ram_en),
-    .we   (ram_we),
-    .addr (ram_addr),
-    .wdata(push_desc),
-    .rdata(ram_rdata)
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(push_desc),
+      .rdata(ram_rdata)
   );
 
   // POINTER AND WINDOW UPDATE
@@ -127,7 +127,7 @@ module tgl_job_table
         if (grant[c]) fetch_ptr[c] <= fetch_ptr[c] + 1'b1;
         if (advance[c]) take_ptr[c] <= take_ptr[c] + 1'b1;
         window_pending[c] <= window_pending[c] + AHEAD_W'(grant[c]) - AHEAD_W'(grant_q[c]);
-        window_count[c] <= window_count[c] + AHEAD_W'(grant_q[c]) - AHEAD_W'(advance[c]);
+        window_count[c]   <= window_count[c] + AHEAD_W'(grant_q[c]) - AHEAD_W'(advance[c]);
       end
     end
   end

@@ -2,11 +2,11 @@
 interface tgl_llr_ld_if;
   import tgl_pkg::*;
 
-  logic                valid;
-  logic                entry;
-  logic [2:0]          beat;  // 0: llr_base_t in the low bits, 1 to 4: rows of T (reduction builds)
-  logic [PREP_W-1:0]   data;
+  logic              valid;
+  logic              entry;
+  logic [       2:0] beat;  // 0: llr_base_t in the low bits, 1 to 4: rows of T (reduction builds)
+  logic [PREP_W-1:0] data;
 
-  modport ctx (output valid, output entry, output beat, output data);
-  modport consumer (input valid, input entry, input beat, input data);
+  modport ctx(output valid, output entry, output beat, output data);
+  modport consumer(input valid, input entry, input beat, input data);
 endinterface

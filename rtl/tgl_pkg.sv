@@ -121,13 +121,13 @@ package tgl_pkg;
     logic [RE_IDX_W-1:0] re_index;
     logic                bank;
     logic [PRB_W-1:0]    prb;
-    logic                entry;  // consumer cache entry of the PRB run
+    logic                entry;         // consumer cache entry of the PRB run
     logic                lane;
     logic                first_of_run;
     logic                last_of_job;
     logic                erasure;
     logic                error;
-    logic                job_error;  // framing error flagged on the job's last beat only
+    logic                job_error;     // framing error flagged on the job's last beat only
     logic [LAYER_W-1:0]  layers;
     logic [PORT_W-1:0]   ports;
     mod_e                modulation;
@@ -145,7 +145,7 @@ package tgl_pkg;
     logic [PORT_W-1:0]   ports;
     mod_e                modulation;
     logic [CAP_W-1:0]    swap_cap;
-    logic [PERM_W-1:0]   perm;  // perm[3k+:3] is the original layer at sorted position k
+    logic [PERM_W-1:0]   perm;        // perm[3k+:3] is the original layer at sorted position k
     logic [DATA_W-1:0]   sigma2;
     logic [DATA_W-1:0]   sigma;
     logic [INV_S2_W-1:0] inv_s2;
@@ -156,12 +156,12 @@ package tgl_pkg;
   // Order per context: TINV 0-3, T 0-3 and BOUNDS (reduction builds only), DIAG 0-1, RCOL 0-15,
   // QROW 0-15. DIAG and BOUNDS always come before the first RCOL.
   typedef enum logic [2:0] {
-    PREP_DIAG    = 3'd0,  // index 0: recip_i at [24i+:24]; index 1: d_i at [16i+:16]
-    PREP_RCOL    = 3'd1,  // index l: R[i][l] at [16i+:16], S5.10
-    PREP_QROW    = 3'd2,  // index r: Q[r][m] at [16m+:16], S1.14
-    PREP_T       = 3'd3,  // index b: T[4b+i][j] at [128i+8j+:8]
-    PREP_TINV    = 3'd4,  // index b: Tinv[4b+i][j] at [128i+8j+:8]
-    PREP_BOUNDS  = 3'd5   // zmin_l at [8l+:8], zmax_l at [128+8l+:8]
+    PREP_DIAG   = 3'd0,  // index 0: recip_i at [24i+:24]; index 1: d_i at [16i+:16]
+    PREP_RCOL   = 3'd1,  // index l: R[i][l] at [16i+:16], S5.10
+    PREP_QROW   = 3'd2,  // index r: Q[r][m] at [16m+:16], S1.14
+    PREP_T      = 3'd3,  // index b: T[4b+i][j] at [128i+8j+:8]
+    PREP_TINV   = 3'd4,  // index b: Tinv[4b+i][j] at [128i+8j+:8]
+    PREP_BOUNDS = 3'd5   // zmin_l at [8l+:8], zmax_l at [128+8l+:8]
   } prep_kind_e;
 
   localparam int PREP_W = 512;
@@ -170,9 +170,9 @@ package tgl_pkg;
   localparam int PREP_BEATS_LR = 43;  // with BOUNDS after T 3
 
   typedef struct packed {
-    logic            cap_reached;
-    logic            overflow;
-    logic            degenerate;
+    logic             cap_reached;
+    logic             overflow;
+    logic             degenerate;
     logic [CAP_W-1:0] swaps;
   } lll_status_t;
 
@@ -223,9 +223,9 @@ package tgl_pkg;
 
   // CANDIDATES
   typedef struct packed {
-    logic                                   valid;
-    logic [METRIC_W-1:0]                    metric;
-    logic [MAX_LEVELS-1:0][Z_W-1:0]         z;
+    logic                           valid;
+    logic [METRIC_W-1:0]            metric;
+    logic [MAX_LEVELS-1:0][Z_W-1:0] z;
   } cand_t;
 
   localparam int CAND_PER_BEAT = 2;

@@ -15,7 +15,7 @@ module tgl_ram_sp_check #(
   // must be reset from the first edge on, which means rst_n is held low from time zero. The edge count
   // starts from an initial value because a random start state would otherwise arm the checks at once.
   logic             started;
-  logic [1:0]       edges;
+  logic [      1:0] edges;
   logic [DEPTH-1:0] written;  // addresses that hold a known word
   logic             read_q;
   logic             read_known_q;

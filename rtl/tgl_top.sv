@@ -2,63 +2,63 @@
 module tgl_top
   import tgl_pkg::*;
 #(
-  parameter bit LR_EN = 1'b1,
-  parameter bit ITER_EN = 1'b1,
-  parameter int NUM_PRB_P = NUM_PRB,
-  parameter int JOB_DEPTH_P = JOB_DEPTH,
-  parameter int RE_CREDITS_P = RE_CREDITS
+    parameter bit LR_EN = 1'b1,
+    parameter bit ITER_EN = 1'b1,
+    parameter int NUM_PRB_P = NUM_PRB,
+    parameter int JOB_DEPTH_P = JOB_DEPTH,
+    parameter int RE_CREDITS_P = RE_CREDITS
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // REGISTERS
-  input  logic                  s_axil_awvalid,
-  output logic                  s_axil_awready,
-  input  logic [AXIL_AW-1:0]    s_axil_awaddr,
-  input  logic [2:0]            s_axil_awprot,
-  input  logic                  s_axil_wvalid,
-  output logic                  s_axil_wready,
-  input  logic [AXIL_DW-1:0]    s_axil_wdata,
-  input  logic [AXIL_DW/8-1:0]  s_axil_wstrb,
-  output logic                  s_axil_bvalid,
-  input  logic                  s_axil_bready,
-  output logic [1:0]            s_axil_bresp,
-  input  logic                  s_axil_arvalid,
-  output logic                  s_axil_arready,
-  input  logic [AXIL_AW-1:0]    s_axil_araddr,
-  input  logic [2:0]            s_axil_arprot,
-  output logic                  s_axil_rvalid,
-  input  logic                  s_axil_rready,
-  output logic [AXIL_DW-1:0]    s_axil_rdata,
-  output logic [1:0]            s_axil_rresp,
+    // REGISTERS
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [  AXIL_AW-1:0] s_axil_awaddr,
+    input  logic [          2:0] s_axil_awprot,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [  AXIL_DW-1:0] s_axil_wdata,
+    input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [  AXIL_AW-1:0] s_axil_araddr,
+    input  logic [          2:0] s_axil_arprot,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [  AXIL_DW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
 
-  // CHANNEL MATRICES
-  input  logic                  s_ch_tvalid,
-  output logic                  s_ch_tready,
-  input  logic [AXIS_W-1:0]     s_ch_tdata,
-  input  logic                  s_ch_tlast,
+    // CHANNEL MATRICES
+    input  logic              s_ch_tvalid,
+    output logic              s_ch_tready,
+    input  logic [AXIS_W-1:0] s_ch_tdata,
+    input  logic              s_ch_tlast,
 
-  // RESOURCE ELEMENTS
-  input  logic                  s_re_tvalid,
-  output logic                  s_re_tready,
-  input  logic [AXIS_W-1:0]     s_re_tdata,
-  input  logic                  s_re_tlast,
+    // RESOURCE ELEMENTS
+    input  logic              s_re_tvalid,
+    output logic              s_re_tready,
+    input  logic [AXIS_W-1:0] s_re_tdata,
+    input  logic              s_re_tlast,
 
-  // A PRIORI LLRS
-  input  logic                  s_apr_tvalid,
-  output logic                  s_apr_tready,
-  input  logic [AXIS_W-1:0]     s_apr_tdata,
-  input  logic                  s_apr_tlast,
+    // A PRIORI LLRS
+    input  logic              s_apr_tvalid,
+    output logic              s_apr_tready,
+    input  logic [AXIS_W-1:0] s_apr_tdata,
+    input  logic              s_apr_tlast,
 
-  // LLRS
-  output logic                  m_llr_tvalid,
-  input  logic                  m_llr_tready,
-  output logic [AXIS_W-1:0]     m_llr_tdata,
-  output logic [AXIS_KEEP_W-1:0] m_llr_tkeep,
-  output logic                  m_llr_tlast,
-  output logic [TUSER_W-1:0]    m_llr_tuser,
+    // LLRS
+    output logic                   m_llr_tvalid,
+    input  logic                   m_llr_tready,
+    output logic [     AXIS_W-1:0] m_llr_tdata,
+    output logic [AXIS_KEEP_W-1:0] m_llr_tkeep,
+    output logic                   m_llr_tlast,
+    output logic [    TUSER_W-1:0] m_llr_tuser,
 
-  output logic                  irq
+    output logic irq
 );
 
   localparam int JOB_CLIENTS = 3;
@@ -67,94 +67,94 @@ module tgl_top
   localparam int CLIENT_EGRESS = 2;
 
   // UNIT CONNECTIONS
-  tgl_job_if    job[JOB_CLIENTS] ();
-  tgl_ctl_if    ctl ();
-  tgl_evt_if    evt ();
-  tgl_rb_if     rb ();
-  tgl_mat_if    mat ();
-  tgl_prep_if   prep_qr ();
-  tgl_prep_if   prep ();
+  tgl_job_if job[JOB_CLIENTS] ();
+  tgl_ctl_if ctl ();
+  tgl_evt_if evt ();
+  tgl_rb_if rb ();
+  tgl_mat_if mat ();
+  tgl_prep_if prep_qr ();
+  tgl_prep_if prep ();
   tgl_ctx_ch_if ctx_ch ();
   tgl_ctx_re_if ctx_re ();
-  tgl_re_if     re ();
+  tgl_re_if re ();
   tgl_rot_ld_if rot_ld ();
-  tgl_kb_ld_if  kb_ld ();
+  tgl_kb_ld_if kb_ld ();
   tgl_llr_ld_if llr_ld ();
-  tgl_ctr_if    ctr ();
-  tgl_cand_if   cand_list ();
-  tgl_res_if    res ();
-  tgl_store_if  store ();
-  tgl_rel_if    rel ();
+  tgl_ctr_if ctr ();
+  tgl_cand_if cand_list ();
+  tgl_res_if res ();
+  tgl_store_if store ();
+  tgl_rel_if rel ();
   tgl_credit_if credit ();
-  tgl_rsc_if    rsc ();
-  tgl_apr_if    apr ();
+  tgl_rsc_if rsc ();
+  tgl_apr_if apr ();
   tgl_iter_res_if rescored ();
 
   // REGISTERS AND JOB TABLE
   tgl_regs #(
-    .LR_EN      (LR_EN),
-    .ITER_EN    (ITER_EN),
-    .NUM_PRB_P  (NUM_PRB_P),
-    .JOB_DEPTH_P(JOB_DEPTH_P),
-    .JOB_CLIENTS(JOB_CLIENTS)
+      .LR_EN      (LR_EN),
+      .ITER_EN    (ITER_EN),
+      .NUM_PRB_P  (NUM_PRB_P),
+      .JOB_DEPTH_P(JOB_DEPTH_P),
+      .JOB_CLIENTS(JOB_CLIENTS)
   ) u_regs (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .irq           (irq),
-    .job           (job),
-    .ctl           (ctl),
-    .evt           (evt),
-    .rb            (rb)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq),
+      .job           (job),
+      .ctl           (ctl),
+      .evt           (evt),
+      .rb            (rb)
   );
 
   // INGRESS
   tgl_ingress #(
-    .NUM_PRB_P   (NUM_PRB_P),
-    .RE_CREDITS_P(RE_CREDITS_P),
-    .ITER_EN     (ITER_EN)
+      .NUM_PRB_P   (NUM_PRB_P),
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .ITER_EN     (ITER_EN)
   ) u_ingress (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_ch_tvalid (s_ch_tvalid),
-    .s_ch_tready (s_ch_tready),
-    .s_ch_tdata  (s_ch_tdata),
-    .s_ch_tlast  (s_ch_tlast),
-    .s_re_tvalid (s_re_tvalid),
-    .s_re_tready (s_re_tready),
-    .s_re_tdata  (s_re_tdata),
-    .s_re_tlast  (s_re_tlast),
-    .s_apr_tvalid(s_apr_tvalid),
-    .s_apr_tready(s_apr_tready),
-    .s_apr_tdata (s_apr_tdata),
-    .s_apr_tlast (s_apr_tlast),
-    .job_ch      (job[CLIENT_CH]),
-    .job_re      (job[CLIENT_RE]),
-    .mat         (mat),
-    .ctx_ch      (ctx_ch),
-    .ctx_re      (ctx_re),
-    .re          (re),
-    .credit      (credit),
-    .rsc         (rsc),
-    .apr         (apr),
-    .ctl         (ctl),
-    .evt         (evt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_ch_tvalid (s_ch_tvalid),
+      .s_ch_tready (s_ch_tready),
+      .s_ch_tdata  (s_ch_tdata),
+      .s_ch_tlast  (s_ch_tlast),
+      .s_re_tvalid (s_re_tvalid),
+      .s_re_tready (s_re_tready),
+      .s_re_tdata  (s_re_tdata),
+      .s_re_tlast  (s_re_tlast),
+      .s_apr_tvalid(s_apr_tvalid),
+      .s_apr_tready(s_apr_tready),
+      .s_apr_tdata (s_apr_tdata),
+      .s_apr_tlast (s_apr_tlast),
+      .job_ch      (job[CLIENT_CH]),
+      .job_re      (job[CLIENT_RE]),
+      .mat         (mat),
+      .ctx_ch      (ctx_ch),
+      .ctx_re      (ctx_re),
+      .re          (re),
+      .credit      (credit),
+      .rsc         (rsc),
+      .apr         (apr),
+      .ctl         (ctl),
+      .evt         (evt)
   );
 
   // CONTEXT PREPARATION
@@ -164,10 +164,10 @@ module tgl_top
   assign qrd_rst_n = rst_n && !ctl.dp_reset;
 
   tgl_qrd u_qrd (
-    .clk  (clk),
-    .rst_n(qrd_rst_n),
-    .mat  (mat),
-    .prep (prep_qr)
+      .clk  (clk),
+      .rst_n(qrd_rst_n),
+      .mat  (mat),
+      .prep (prep_qr)
   );
 
   // LATTICE REDUCTION AND BOUNDS
@@ -175,89 +175,89 @@ module tgl_top
     tgl_prep_if prep_lll ();
 
     tgl_lll u_lll (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl     (ctl),
-      .prep_in (prep_qr),
-      .prep_out(prep_lll)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .ctl     (ctl),
+        .prep_in (prep_qr),
+        .prep_out(prep_lll)
     );
 
     tgl_bounds u_bounds (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl     (ctl),
-      .prep_in (prep_lll),
-      .prep_out(prep)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .ctl     (ctl),
+        .prep_in (prep_lll),
+        .prep_out(prep)
     );
   end else begin : g_no_lr
     tgl_prep_pass u_prep_pass (
-      .prep_in (prep_qr),
-      .prep_out(prep)
+        .prep_in (prep_qr),
+        .prep_out(prep)
     );
   end
 
   // CONTEXT STORE
   tgl_ctx #(
-    .LR_EN  (int'(LR_EN)),
-    .NUM_PRB(NUM_PRB_P)
+      .LR_EN  (int'(LR_EN)),
+      .NUM_PRB(NUM_PRB_P)
   ) u_ctx (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctl   (ctl),
-    .prep  (prep),
-    .ch    (ctx_ch),
-    .re    (ctx_re),
-    .rot_ld(rot_ld),
-    .kb_ld (kb_ld),
-    .llr_ld(llr_ld),
-    .rel   (rel),
-    .rb    (rb),
-    .evt   (evt)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .prep  (prep),
+      .ch    (ctx_ch),
+      .re    (ctx_re),
+      .rot_ld(rot_ld),
+      .kb_ld (kb_ld),
+      .llr_ld(llr_ld),
+      .rel   (rel),
+      .rb    (rb),
+      .evt   (evt)
   );
 
   // DETECTION
   tgl_rot u_rot (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctl   (ctl),
-    .re    (re),
-    .rot_ld(rot_ld),
-    .ctr   (ctr)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .re    (re),
+      .rot_ld(rot_ld),
+      .ctr   (ctr)
   );
 
   tgl_kbest u_kbest (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .ctl  (ctl),
-    .ctr  (ctr),
-    .ld   (kb_ld),
-    .cand (cand_list)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .ctr  (ctr),
+      .ld   (kb_ld),
+      .cand (cand_list)
   );
 
   tgl_llr #(
-    .LR_EN  (LR_EN),
-    .ITER_EN(ITER_EN)
+      .LR_EN  (LR_EN),
+      .ITER_EN(ITER_EN)
   ) u_llr (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctl   (ctl),
-    .cand  (cand_list),
-    .llr_ld(llr_ld),
-    .res   (res),
-    .rel   (rel),
-    .store (store)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .cand  (cand_list),
+      .llr_ld(llr_ld),
+      .res   (res),
+      .rel   (rel),
+      .store (store)
   );
 
   // ITERATIVE PASS
   if (ITER_EN) begin : g_iter
     tgl_iter u_iter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ctl  (ctl),
-      .store(store),
-      .rsc  (rsc),
-      .apr  (apr),
-      .res  (rescored)
+        .clk  (clk),
+        .rst_n(rst_n),
+        .ctl  (ctl),
+        .store(store),
+        .rsc  (rsc),
+        .apr  (apr),
+        .res  (rescored)
     );
   end else begin : g_no_iter
     logic unused_iter;
@@ -279,24 +279,24 @@ module tgl_top
 
   // EGRESS
   tgl_egress #(
-    .ITER_EN     (ITER_EN),
-    .RE_CREDITS_P(RE_CREDITS_P),
-    .JOB_DEPTH_P (JOB_DEPTH_P)
+      .ITER_EN     (ITER_EN),
+      .RE_CREDITS_P(RE_CREDITS_P),
+      .JOB_DEPTH_P (JOB_DEPTH_P)
   ) u_egress (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ctl         (ctl),
-    .res         (res),
-    .rescored    (rescored),
-    .credit      (credit),
-    .job         (job[CLIENT_EGRESS]),
-    .evt         (evt),
-    .m_llr_tvalid(m_llr_tvalid),
-    .m_llr_tready(m_llr_tready),
-    .m_llr_tdata (m_llr_tdata),
-    .m_llr_tkeep (m_llr_tkeep),
-    .m_llr_tlast (m_llr_tlast),
-    .m_llr_tuser (m_llr_tuser)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl         (ctl),
+      .res         (res),
+      .rescored    (rescored),
+      .credit      (credit),
+      .job         (job[CLIENT_EGRESS]),
+      .evt         (evt),
+      .m_llr_tvalid(m_llr_tvalid),
+      .m_llr_tready(m_llr_tready),
+      .m_llr_tdata (m_llr_tdata),
+      .m_llr_tkeep (m_llr_tkeep),
+      .m_llr_tlast (m_llr_tlast),
+      .m_llr_tuser (m_llr_tuser)
   );
 
 endmodule
