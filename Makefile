@@ -61,11 +61,11 @@ SLOW_LIBS = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(LIB_DIR)/$(basename $(notdir $(model))).lib)
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-.PHONY: all lint elab synth test coverage format-check clean
+.PHONY: all lint elab synth test coverage format format-check clean
 all: lint test elab
 
 # LINT
-lint: $(BUILDS:%=lint-%)
+lint: format-check $(BUILDS:%=lint-%)
 	@[ -n "$(strip $(BUILDS))" ] || { echo "lint: BUILDS is empty"; exit 1; }
 
 lint-%:
@@ -215,12 +215,26 @@ cov-unit_%:
 	  coverage-report
 
 # FORMAT
+# Every RTL file must be left unchanged by the formatter. After make format, run make reanchor to move the
+# mutant rows and coverage references that the new line breaks displaced.
+FORMAT_FILES = $(wildcard rtl/*.sv rtl/macros/*.sv)
+
+format:
+	@command -v $(FORMAT) > /dev/null || { echo "format: $(FORMAT) not found"; exit 1; }
+	@for file in $(FORMAT_FILES); do $(FORMAT) $(FORMAT_FLAGS) $$file || { echo "format: $$file failed"; exit 1; }; done
+
 format-check:
+	@command -v $(FORMAT) > /dev/null || { echo "format-check: $(FORMAT) not found"; exit 1; }
+	@[ -n "$(strip $(FORMAT_FILES))" ] || { echo "format-check: no RTL files"; exit 1; }
+	@mkdir -p $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/format.pass && touch $(RESULTS_DIR)/format.fail
 	@unformatted=0; \
-	for file in rtl/*.sv rtl/macros/*.sv; do \
+	for file in $(FORMAT_FILES); do \
 	  $(FORMAT) $(FORMAT_CHECK_FLAGS) $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; unformatted=1; }; \
 	done; \
-	[ $$unformatted -eq 0 ]
+	[ $$unformatted -eq 0 ] || { echo "format-check: run make format, then make reanchor"; exit 1; }
+	@mv $(RESULTS_DIR)/format.fail $(RESULTS_DIR)/format.pass
+	@echo "format-check: $(words $(FORMAT_FILES)) files formatted"
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/tests $(BUILD_DIR)/results \

@@ -160,7 +160,16 @@ Mutants
 * M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
 * M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
 
-Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows. M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+
+Anchors
+-------
+
+A mutant row names its file, line and old text, and the coverage lists name files and lines. When RTL lines move, after a merge or after ``make format``, the anchors are moved with::
+
+   make reanchor REANCHOR_BASE=<revision at which every anchor held>
+
+The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. A reference that did not hold at the base is placed only where its text is unique. Otherwise the step stops, and it can be run again with the base set to a commit at which that reference held. The step finds every statement by its code with whitespace removed, so a re-wrapped statement is followed to its new line, and a mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and the step refuses to guess when their number changed. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Anything else that cannot be placed (an ambiguous row, an exclusion or a known miss whose code is gone) stops the step with a message per reference, and no file is written. ``make anchors-check`` runs the same search and fails if any anchor would move. Both targets first run the step's own tests (``dv/mutants/test_reanchor.py``).
 
 Coverage
 --------

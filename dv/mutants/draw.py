@@ -157,45 +157,6 @@ def pick(options, seed, entry):
     return options[int.from_bytes(digest[:4], "big") % len(options)]
 
 
-def reanchor(table, retired):
-    # A row whose text now sits on exactly one other line of its file follows it there. A row whose text is
-    # gone, or sits on several lines, leaves the table for the retired list with its reason.
-    lines = table.read_text().splitlines()
-    columns = None
-    kept, moved, gone = [], [], []
-    for line in lines:
-        if not line or line.startswith("#"):
-            kept.append(line)
-            continue
-        fields = line.split("\t")
-        if columns is None:
-            columns = fields
-            kept.append(line)
-            continue
-        row = dict(zip(columns, fields))
-        text = Path(row["file"]).read_text().splitlines() if Path(row["file"]).exists() else []
-        index = int(row["line"]) - 1
-        if index < len(text) and code_of(text[index]).strip() == row["old"]:
-            kept.append(line)
-            continue
-        hits = [number for number, source in enumerate(text, start=1) if code_of(source).strip() == row["old"]]
-        if len(hits) == 1:
-            row["line"] = str(hits[0])
-            kept.append("\t".join(row[name] for name in columns))
-            moved.append(row["id"])
-        else:
-            reason = "line gone" if not hits else f"text on {len(hits)} lines"
-            gone.append(line + "\t" + reason)
-    table.write_text("\n".join(kept) + "\n")
-    if gone:
-        old = retired.read_text().splitlines() if retired.exists() else [
-            "# Rows that left the mutant table because their line was rewritten. They are not run.",
-            "\t".join(columns + ["reason"])]
-        retired.write_text("\n".join(old + gone) + "\n")
-    print(f"{len(moved)} rows moved ({' '.join(moved)}), {len(gone)} retired")
-    return 0
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -203,12 +164,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default="", help="comma-separated unit names to draw from, all when empty")
-    parser.add_argument("--reanchor", action="store_true",
-                        help="move rows whose line moved, and retire rows whose line is gone")
-    parser.add_argument("--retired", default="dv/mutants/retired.tsv")
     args = parser.parse_args()
-    if args.reanchor:
-        return reanchor(Path(args.table), Path(args.retired))
 
     table = Path(args.table)
     header = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ and run against its test, "

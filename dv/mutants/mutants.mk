@@ -27,3 +27,17 @@ mutant-proofs:
 	@python3 dv/mutants/run.py --proofs-only --table $(MUTANT_TABLE) --build $(MUTANT_BUILD)/proofs \
 	  --jobs $(MUTANT_PROOF_JOBS) --proof-timeout $(MUTANT_PROOF_TIMEOUT) --yosys "$(YOSYS)" --sby "$(SBY)" \
 	  $(if $(strip $(MUTANTS)),--only $(MUTANTS))
+
+# ANCHORS
+# Rows of the table and the coverage references follow their statements after a merge or a reformat. Every
+# anchor must hold at REANCHOR_BASE, and the step fails on a reference that it cannot place.
+REANCHOR_BASE ?= HEAD
+
+.PHONY: reanchor anchors-check
+reanchor:
+	@python3 -m pytest -q -p no:cacheprovider dv/mutants/test_reanchor.py
+	@python3 dv/mutants/reanchor.py --base $(REANCHOR_BASE)
+
+anchors-check:
+	@python3 -m pytest -q -p no:cacheprovider dv/mutants/test_reanchor.py
+	@python3 dv/mutants/reanchor.py --base $(REANCHOR_BASE) --check
