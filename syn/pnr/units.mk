@@ -80,3 +80,75 @@ PNR_PARAMS_gain_comp :=
 PNR_UTIL_gain_comp := 40
 PNR_MACROS_gain_comp :=
 PNR_RESET_OUTPUTS_gain_comp :=
+
+# DATAPATH UNITS
+# The rotation, the LLR unit, the back-transform and the inner tree stages are cut along copies of one
+# structure, and every word keeps its shipped width. The rotation keeps one of its four row datapaths
+# and four rows of Q, so a result still takes four issue cycles. The LLR unit keeps two of its eight
+# layers, once without reduction and with the store path, and once with reduction and its 20-bit
+# amplitudes, where the back-transform shrinks to four rows and four columns of T. The back-transform
+# on its own keeps four rows of T with all sixteen columns and both candidates.
+# The tree stage keeps two of its eight parent lists per bank, with all eight children and every
+# lower center of its level, and its merge shrinks to two heads. The leaf stage holds the full merge
+# and the root stage every child and lower center at level 15. Levels 1 and 2 update no centers
+# after the selection, and level 1 has no level two below it, so they are laid out apart from level 7.
+# The tree search keeps one stage per lane, a root at level 0, around its list collection and rejoin.
+# Only the level 0 integer of each candidate is then live, and the other fifteen are its copies.
+PNR_UNITS += rot_lane llr llr_lr llr_back kbest_mid kbest_l1 kbest_l2 kbest_lanes
+
+# Rotation, one row datapath and four rows of Q
+PNR_TOP_rot_lane := tgl_rot
+PNR_PARAMS_rot_lane := ROWS=4 ROWS_PER_GROUP=1
+PNR_UTIL_rot_lane := 40
+PNR_MACROS_rot_lane :=
+PNR_RESET_OUTPUTS_rot_lane :=
+
+# LLRs and the candidate list of a store job, two layers, candidates taken without reduction
+PNR_TOP_llr := tgl_llr
+PNR_PARAMS_llr := LR_EN=0 LAYERS=2
+PNR_UTIL_llr := 40
+PNR_MACROS_llr :=
+PNR_RESET_OUTPUTS_llr :=
+
+# LLRs of two layers after the back-transform, without the store path
+PNR_TOP_llr_lr := tgl_llr
+PNR_PARAMS_llr_lr := LAYERS=2 ITER_EN=0
+PNR_UTIL_llr_lr := 40
+PNR_MACROS_llr_lr :=
+PNR_RESET_OUTPUTS_llr_lr :=
+
+# Back-transform, four rows of T for both candidates
+PNR_TOP_llr_back := tgl_llr_back
+PNR_PARAMS_llr_back := ROWS=4
+PNR_UTIL_llr_back := 40
+PNR_MACROS_llr_back :=
+PNR_RESET_OUTPUTS_llr_back :=
+
+# Tree search, inner stage at level 7 with two parent lists per bank
+PNR_TOP_kbest_mid := tgl_kbest_stage
+PNR_PARAMS_kbest_mid := LEVEL=7 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_mid := 40
+PNR_MACROS_kbest_mid :=
+PNR_RESET_OUTPUTS_kbest_mid :=
+
+# Tree search, inner stage at level 2 with two parent lists per bank
+PNR_TOP_kbest_l2 := tgl_kbest_stage
+PNR_PARAMS_kbest_l2 := LEVEL=2 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_l2 := 40
+PNR_MACROS_kbest_l2 :=
+PNR_RESET_OUTPUTS_kbest_l2 :=
+
+# Tree search, inner stage at level 1 with two parent lists per bank
+PNR_TOP_kbest_l1 := tgl_kbest_stage
+PNR_PARAMS_kbest_l1 := LEVEL=1 ROOT=0 PARENTS=2
+PNR_UTIL_kbest_l1 := 40
+PNR_MACROS_kbest_l1 :=
+PNR_RESET_OUTPUTS_kbest_l1 :=
+
+# Tree search lanes with one root stage each, the list collection and the rejoin. The unit has over
+# 5,000 ports, which need a die about 1.2 times as wide as 40 % utilization gives.
+PNR_TOP_kbest_lanes := tgl_kbest
+PNR_PARAMS_kbest_lanes := LEVELS=1
+PNR_UTIL_kbest_lanes := 25
+PNR_MACROS_kbest_lanes :=
+PNR_RESET_OUTPUTS_kbest_lanes :=
