@@ -351,7 +351,7 @@ module tgl_llr
   logic    [          1:0][LEVELS-1:0][LABELS-1:0] min_has;
   mprime_t                                         min_mprime [    2] [LEVELS][LABELS];
   logic    [SLOT_BITS-1:0]                         min_slot   [    2] [LEVELS][LABELS];
-  scaled_t                                             cand_scaled[MAX_K];
+  scaled_t                                         cand_scaled[MAX_K];
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < 2; v++) begin
@@ -405,10 +405,10 @@ module tgl_llr
   // FINAL 1: DIFFERENCES OF CANDIDATE PAIRS
   // Every ordered pair of candidates gets its clamped LLR, and the minima only select one. This
   // keeps the slot multiplexer out of the wide subtraction.
-  logic        [    LLR_W-1:0]                             pair_llr   [MAX_K][     MAX_K];
+  logic        [    LLR_W-1:0]                         pair_llr   [MAX_K][ MAX_K];
   logic        [          1:0][LEVELS-1:0][LABELS-1:0] final_has;
   logic        [SLOT_BITS-1:0]                         final_slot [    2][LEVELS] [LABELS];
-  logic signed [   DIFF_W-1:0]                             round_bias;
+  logic signed [   DIFF_W-1:0]                         round_bias;
 
   assign round_bias = DIFF_W'(1) <<< (LLR_SHIFT - 1);
 
@@ -430,13 +430,13 @@ module tgl_llr
   end
 
   // FINAL 2: CLAMPS AND MASKS
-  logic [LAYERS-1:0][BITS-1:0][LLR_W-1:0] llr_out;
-  logic [    PERM_W-1:0]                      perm_out;
-  logic                                       error_out;
-  logic                                       final_erasure;
-  logic [   LAYER_W-1:0]                      final_layers;
-  logic                                       final_entry;
-  int                                         final_bits;
+  logic [ LAYERS-1:0][BITS-1:0][LLR_W-1:0] llr_out;
+  logic [ PERM_W-1:0]                      perm_out;
+  logic                                    error_out;
+  logic                                    final_erasure;
+  logic [LAYER_W-1:0]                      final_layers;
+  logic                                    final_entry;
+  int                                      final_bits;
 
   assign final_erasure = sb_line[PIPE_DEPTH-2].erasure;
   assign final_layers  = sb_line[PIPE_DEPTH-2].layers;
@@ -485,23 +485,23 @@ module tgl_llr
 
   // STORE
   if (ITER_EN) begin : g_store
-    labels_t                                beat_labels   [CANDS];
-    logic                                   beat_valid    [CANDS];
-    mprime_t                                beat_best;
-    logic                                   beat_best_has;
-    labels_t                                list_labels   [MAX_K];
-    logic                                   list_valid    [MAX_K];
-    mprime_t                                list_mprime   [MAX_K];
-    logic    [LLR_SCALE_W-1:0]              list_scale;
-    mprime_t                                best;
-    logic                                   best_has;
-    logic                                   store_load;
-    logic                                   store_erasure;
-    logic    [    LAYER_W-1:0]              store_layers;
-    logic    [      MAX_K-1:0]              store_valid;
+    labels_t                                    beat_labels   [CANDS];
+    logic                                       beat_valid    [CANDS];
+    mprime_t                                    beat_best;
+    logic                                       beat_best_has;
+    labels_t                                    list_labels   [MAX_K];
+    logic                                       list_valid    [MAX_K];
+    mprime_t                                    list_mprime   [MAX_K];
+    logic    [LLR_SCALE_W-1:0]                  list_scale;
+    mprime_t                                    best;
+    logic                                       best_has;
+    logic                                       store_load;
+    logic                                       store_erasure;
+    logic    [    LAYER_W-1:0]                  store_layers;
+    logic    [      MAX_K-1:0]                  store_valid;
     logic    [      MAX_K-1:0][LAYERS*BITS-1:0] store_bits;
-    logic    [      MAX_K-1:0][DELTA_W-1:0] store_delta;
-    logic    [LLR_SCALE_W-1:0]              store_scale;
+    logic    [      MAX_K-1:0][    DELTA_W-1:0] store_delta;
+    logic    [LLR_SCALE_W-1:0]                  store_scale;
 
     // Best m' of the beat and the list scale
     always_ff @(posedge clk) begin
@@ -575,7 +575,7 @@ module tgl_llr
     for (genvar slot = 0; slot < MAX_K; slot++) begin : g_bits
       assign store.bits[slot] = LABEL_W'(store_bits[slot]);
     end
-    assign store.delta      = store_delta;
+    assign store.delta = store_delta;
   end else begin : g_no_store
     assign store.valid      = 1'b0;
     assign store.sb         = '0;

@@ -223,35 +223,38 @@ module tgl_rot
 
   // STAGE 6: ROUNDING AND HALF DISPLACEMENT
   // The rounding bit enters the displacement add as a carry.
-  logic  [      ROWS-1:0][DATA_W-1:0] disp_read;
-  word_t                              yhat      [ROWS_PER_GROUP];
+  logic  [ROWS-1:0][DATA_W-1:0] disp_read;
+  word_t                        yhat      [ROWS_PER_GROUP];
 
   assign disp_read = entry_disp[stage_tag[5].entry];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      yhat[r] <= sat_yhat(YHAT_SUM_W'(signed'(scaled[r][SCALED_W-1:SCALE_SHIFT]))
-          + YHAT_SUM_W'(word_t'(disp_read[row_index(stage_tag[5].group, r)]) >>> 1)
-          + YHAT_SUM_W'(signed'({1'b0, scaled[r][SCALE_SHIFT-1]})));
+      yhat[r] <= sat_yhat(
+          YHAT_SUM_W'(signed'(scaled[r][SCALED_W-1:SCALE_SHIFT]))
+          + YHAT_SUM_W'(word_t'(disp_read[row_index(
+              stage_tag[5].group,
+              r)]) >>> 1) + YHAT_SUM_W'(signed'({1'b0, scaled[r][SCALE_SHIFT-1]}))
+      );
     end
   end
 
   // STAGE 7: RECIPROCAL OF THE DIAGONAL
-  logic        [      ROWS-1:0][RECIP_W-1:0] recip_read;
-  logic signed [   CPROD_W-1:0]              center_prod[ROWS_PER_GROUP];
+  logic        [   ROWS-1:0][RECIP_W-1:0] recip_read;
+  logic signed [CPROD_W-1:0]              center_prod[ROWS_PER_GROUP];
 
   assign recip_read = entry_recip[stage_tag[6].entry];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      center_prod[r] <= CPROD_W'(yhat[r])
-          * CPROD_W'(signed'({1'b0, recip_read[row_index(stage_tag[6].group, r)]}));
+      center_prod[r] <= CPROD_W'(yhat[r]) *
+          CPROD_W'(signed'({1'b0, recip_read[row_index(stage_tag[6].group, r)]}));
     end
   end
 
   // STAGE 8: CENTERS
-  logic        [      ROWS-1:0][DATA_W-1:0] center_held;
-  logic signed [   CPROD_W-1:0]             center_bias;
+  logic        [   ROWS-1:0][DATA_W-1:0] center_held;
+  logic signed [CPROD_W-1:0]             center_bias;
 
   assign center_bias = CPROD_W'(1) <<< (RECIP_FRAC - 1);
 
