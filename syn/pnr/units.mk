@@ -80,3 +80,31 @@ PNR_PARAMS_gain_comp :=
 PNR_UTIL_gain_comp := 40
 PNR_MACROS_gain_comp :=
 PNR_RESET_OUTPUTS_gain_comp :=
+
+# MACRO UNITS
+# Units that hold memory macros. A unit may also list outputs that must be known whenever a valid
+# output is high (PNR_RESET_WHEN_unit, VALID=NAME,...).
+PNR_UNITS += egress iter ctx
+
+# Egress with its result buffer
+PNR_TOP_egress := tgl_egress
+PNR_PARAMS_egress := ITER_EN=1
+PNR_UTIL_egress := 40
+PNR_MACROS_egress := fakeram7_64x256
+PNR_RESET_OUTPUTS_egress := m_llr_tvalid ctl.drain_done rescored.ready credit.give job.advance evt.re_out \
+  evt.job_done
+PNR_RESET_WHEN_egress := m_llr_tvalid=m_llr_tlast,m_llr_tkeep,m_llr_tuser
+
+# Candidate window and rescoring
+PNR_TOP_iter := tgl_iter
+PNR_PARAMS_iter :=
+PNR_UTIL_iter := 40
+PNR_MACROS_iter := fakeram7_2048x39
+PNR_RESET_OUTPUTS_iter :=
+
+# Context store with its memories
+PNR_TOP_ctx := tgl_ctx
+PNR_PARAMS_ctx := NUM_BANKS=1 NUM_PRB=64 LR_EN=1
+PNR_UTIL_ctx := 40
+PNR_MACROS_ctx := fakeram7_256x256 fakeram_256x128
+PNR_RESET_OUTPUTS_ctx :=
