@@ -100,11 +100,12 @@ PNR_TOP_iter := tgl_iter
 PNR_PARAMS_iter :=
 PNR_UTIL_iter := 40
 PNR_MACROS_iter := fakeram7_2048x39
-PNR_RESET_OUTPUTS_iter :=
+PNR_RESET_OUTPUTS_iter := rsc.ready rsc.done apr.req_valid apr.rsp_ready res.valid
+PNR_RESET_WHEN_iter := apr.req_valid=apr.req_bytes,apr.req_last
 
 # Context store with its memories
 PNR_TOP_ctx := tgl_ctx
-PNR_PARAMS_ctx := NUM_BANKS=1 NUM_PRB=64 LR_EN=1
+PNR_PARAMS_ctx := NUM_PRB=32 LR_EN=1
 PNR_UTIL_ctx := 40
 PNR_MACROS_ctx := fakeram7_256x256 fakeram_256x128
 PNR_RESET_OUTPUTS_ctx :=
