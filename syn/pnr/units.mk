@@ -84,7 +84,7 @@ PNR_RESET_OUTPUTS_gain_comp :=
 # MACRO UNITS
 # Units that hold memory macros. A unit may also list outputs that must be known whenever a valid
 # output is high (PNR_RESET_WHEN_unit, VALID=NAME,...).
-PNR_UNITS += egress iter ctx
+PNR_UNITS += egress iter_window ctx
 
 # Egress with its result buffer
 PNR_TOP_egress := tgl_egress
@@ -95,17 +95,19 @@ PNR_RESET_OUTPUTS_egress := m_llr_tvalid ctl.drain_done rescored.ready credit.gi
   evt.job_done
 PNR_RESET_WHEN_egress := m_llr_tvalid=m_llr_tlast,m_llr_tkeep,m_llr_tuser
 
-# Candidate window and rescoring
-PNR_TOP_iter := tgl_iter
-PNR_PARAMS_iter :=
-PNR_UTIL_iter := 40
-PNR_MACROS_iter := fakeram7_2048x39
-PNR_RESET_OUTPUTS_iter := rsc.ready rsc.done apr.req_valid apr.rsp_ready res.valid
-PNR_RESET_WHEN_iter := apr.req_valid=apr.req_bytes,apr.req_last
+# Candidate window memory of the iterative pass, 2,048 entries of 780 bits. The whole pass is far
+# above the cell limit and has no size parameter.
+PNR_TOP_iter_window := tgl_ram_sp
+PNR_PARAMS_iter_window := DEPTH=2048 WIDTH=780
+PNR_UTIL_iter_window := 40
+PNR_MACROS_iter_window := fakeram7_2048x39
+PNR_RESET_OUTPUTS_iter_window :=
 
-# Context store with its memories
+# Context store with its memories at full width, holding 32 PRBs per bank instead of 273
 PNR_TOP_ctx := tgl_ctx
 PNR_PARAMS_ctx := NUM_PRB=32 LR_EN=1
 PNR_UTIL_ctx := 40
 PNR_MACROS_ctx := fakeram7_256x256 fakeram_256x128
-PNR_RESET_OUTPUTS_ctx :=
+PNR_RESET_OUTPUTS_ctx := prep.ready ch.is_free re.state re.owner rot_ld.valid kb_ld.valid llr_ld.valid rb.ack \
+  evt.ctx_ready evt.lll_cap evt.lll_overflow evt.lll_degenerate
+PNR_RESET_WHEN_ctx := rot_ld.valid=rot_ld.entry,rot_ld.beat llr_ld.valid=llr_ld.entry,llr_ld.beat rb.ack=rb.data
