@@ -33,6 +33,42 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# SLACK AT MACRO PINS
+# Reported for the units that hold macros, and already part of the slack above.
+proc worst_path_slack {check corner args} {
+  set paths [find_timing_paths -path_delay $check -corner $corner {*}$args]
+  if {[llength $paths] == 0} {
+    return "-"
+  }
+  return [format %.2f [get_property [lindex $paths 0] slack]]
+}
+
+set macro_inputs {}
+set macro_outputs {}
+foreach instance [$block getInsts] {
+  if {![[$instance getMaster] isBlock]} {
+    continue
+  }
+  foreach pin [get_pins -of_objects [get_cells [$instance getName]]] {
+    if {[get_property $pin is_clock]} {
+      continue
+    }
+    switch [get_property $pin direction] {
+      input {lappend macro_inputs $pin}
+      output {lappend macro_outputs $pin}
+    }
+  }
+}
+if {[llength $macro_inputs] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {check name} {max setup min hold} {
+      puts $report [format "macro slack %s %s to %s from %s" $corner $name \
+        [worst_path_slack $check $corner -to $macro_inputs] \
+        [worst_path_slack $check $corner -through $macro_outputs]]
+    }
+  }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 set signal_nets 0

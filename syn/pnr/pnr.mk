@@ -111,6 +111,7 @@ pnr-%:
 	    awk -v value=$$value 'BEGIN { exit !(value >= 0) }' || fail "$$corner $$kind slack $$value ps, see $$reports/pnr_paths.rpt"; \
 	  done; \
 	done; \
+	sed -n 's/^macro slack /pnr $*: macro slack /p' $$check; \
 	unrouted=$$(sed -n 's/^nets [0-9]* unrouted \([0-9]*\)$$/\1/p' $$check); \
 	if [ -z "$$unrouted" ]; then fail "no routing count in $$check"; \
 	elif [ "$$unrouted" -eq 0 ]; then routed=yes; else routed=no; fail "$$unrouted nets unrouted, see $$dir/check.log"; fi; \
