@@ -103,7 +103,7 @@ PNR_UTIL_iter_window := 40
 PNR_MACROS_iter_window := fakeram7_2048x39
 PNR_RESET_OUTPUTS_iter_window :=
 # Every input port drives macro pins directly, so each pin takes a chain of hold buffers.
-PNR_HOLD_BUFFER_PERCENT_iter_window := 200
+PNR_HOLD_BUFFER_PERCENT_iter_window := 100
 
 # Context store with its memories at full width, holding 32 PRBs per bank instead of 273
 PNR_TOP_ctx := tgl_ctx
