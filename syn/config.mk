@@ -33,10 +33,3 @@ export MACRO_PLACE_HALO = 2 2
 # The reset ports get their delays once placement has buffered the reset net.
 export PNR_SDC_FILE = $(SDC_FILE)
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr/reset_delays.tcl
-
-# HOLD REPAIR
-# Only units that set PNR_HOLD_BUFFER_PERCENT_unit get the extra hold pass after the clock tree.
-ifneq ($(PNR_HOLD_BUFFER_PERCENT_$(PNR_UNIT)),)
-export PNR_HOLD_BUFFER_PERCENT = $(PNR_HOLD_BUFFER_PERCENT_$(PNR_UNIT))
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr/hold_repair.tcl
-endif

@@ -84,7 +84,7 @@ PNR_RESET_OUTPUTS_gain_comp :=
 # MACRO UNITS
 # Units that hold memory macros. A unit may also list outputs that must be known whenever a valid
 # output is high (PNR_RESET_WHEN_unit, VALID=NAME,...).
-PNR_UNITS += egress iter_window ctx
+PNR_UNITS += egress iter ctx
 
 # Egress with its result buffer
 PNR_TOP_egress := tgl_egress
@@ -95,17 +95,17 @@ PNR_RESET_OUTPUTS_egress := m_llr_tvalid ctl.drain_done rescored.ready credit.gi
   evt.job_done
 PNR_RESET_WHEN_egress := m_llr_tvalid=m_llr_tlast,m_llr_tkeep,m_llr_tuser
 
-# Candidate window memory of the iterative pass, 2,048 entries of 780 bits. The whole pass is far
-# above the cell limit and has no size parameter.
-PNR_TOP_iter_window := tgl_ram_sp
-PNR_PARAMS_iter_window := DEPTH=2048 WIDTH=780
-PNR_UTIL_iter_window := 40
-PNR_MACROS_iter_window := fakeram7_2048x39
-PNR_RESET_OUTPUTS_iter_window :=
-# Every input port drives macro pins directly, so each pin takes a chain of hold buffers.
-PNR_HOLD_BUFFER_PERCENT_iter_window := 100
+# Candidate window and rescoring, laid out whole although far above the cell limit, because the pass
+# has no size parameter
+PNR_TOP_iter := tgl_iter
+PNR_PARAMS_iter :=
+PNR_UTIL_iter := 40
+PNR_MACROS_iter := fakeram7_2048x39
+PNR_RESET_OUTPUTS_iter := rsc.ready rsc.done apr.req_valid apr.rsp_ready res.valid
+PNR_RESET_WHEN_iter := apr.req_valid=apr.req_bytes,apr.req_last
 
-# Context store with its memories at full width, holding 32 PRBs per bank instead of 273
+# Context store with its memories at full width, holding 32 PRBs per bank instead of 273. It stays
+# above the cell limit, because the write side and the load registers do not shrink with the PRBs.
 PNR_TOP_ctx := tgl_ctx
 PNR_PARAMS_ctx := NUM_PRB=32 LR_EN=1
 PNR_UTIL_ctx := 40
