@@ -152,3 +152,36 @@ PNR_PARAMS_kbest_lanes := LEVELS=1
 PNR_UTIL_kbest_lanes := 25
 PNR_MACROS_kbest_lanes :=
 PNR_RESET_OUTPUTS_kbest_lanes :=
+
+# MACRO UNITS
+# Units that hold memory macros. A unit may also list outputs that must be known whenever a valid
+# output is high (PNR_RESET_WHEN_unit, VALID=NAME,...).
+PNR_UNITS += egress iter ctx
+
+# Egress with its result buffer
+PNR_TOP_egress := tgl_egress
+PNR_PARAMS_egress := ITER_EN=1
+PNR_UTIL_egress := 40
+PNR_MACROS_egress := fakeram7_64x256
+PNR_RESET_OUTPUTS_egress := m_llr_tvalid ctl.drain_done rescored.ready credit.give job.advance evt.re_out \
+  evt.job_done
+PNR_RESET_WHEN_egress := m_llr_tvalid=m_llr_tlast,m_llr_tkeep,m_llr_tuser
+
+# Candidate window and rescoring, laid out whole although far above the cell limit, because the pass
+# has no size parameter
+PNR_TOP_iter := tgl_iter
+PNR_PARAMS_iter :=
+PNR_UTIL_iter := 40
+PNR_MACROS_iter := fakeram7_2048x39
+PNR_RESET_OUTPUTS_iter := rsc.ready rsc.done apr.req_valid apr.rsp_ready res.valid
+PNR_RESET_WHEN_iter := apr.req_valid=apr.req_bytes,apr.req_last
+
+# Context store with its memories at full width, holding 32 PRBs per bank instead of 273. It stays
+# above the cell limit, because the write side and the load registers do not shrink with the PRBs.
+PNR_TOP_ctx := tgl_ctx
+PNR_PARAMS_ctx := NUM_PRB=32 LR_EN=1
+PNR_UTIL_ctx := 40
+PNR_MACROS_ctx := fakeram7_256x256 fakeram_256x128
+PNR_RESET_OUTPUTS_ctx := prep.ready ch.is_free re.state re.owner rot_ld.valid kb_ld.valid llr_ld.valid rb.ack \
+  evt.ctx_ready evt.lll_cap evt.lll_overflow evt.lll_degenerate
+PNR_RESET_WHEN_ctx := rot_ld.valid=rot_ld.entry,rot_ld.beat llr_ld.valid=llr_ld.entry,llr_ld.beat rb.ack=rb.data
