@@ -205,7 +205,7 @@ Bounds
 Iterative pass
 --------------
 
-``tgl_iter`` holds the candidate window of 2,048 entries in one single-port RAM of 779-bit words (20 macros). An entry carries the K candidates' labels and metric differences, the RE's LLR scale, permutation, layer count, modulation and K, and the erasure and error marks, and a valid bit per entry sits in flops. The LLR unit drives one store beat per RE of a store job in the cycle it drives the RE's result, and a store write always wins the RAM port, so reads keep at least three of every four cycles.
+``tgl_iter`` holds the candidate window of 2,048 entries in one single-port RAM of 780-bit words (20 macros). An entry carries the K candidates' labels and metric differences, the RE's LLR scale, permutation, layer count, modulation and K, and the erasure and error marks, and a valid bit per entry sits in flops. The LLR unit drives one store beat per RE of a store job in the cycle it drives the RE's result, and a store write always wins the RAM port, so reads keep at least three of every four cycles.
 
 The RE side of ingress walks the job table in order. At a rescore job it hands the descriptor to ``tgl_iter`` and moves on at once, because a rescore job has no REs on s_re. The window reader starts a rescore job once the store REs admitted before the hand-over have all been written, and the RE side holds a store job, taking none of its beats, while an earlier rescore job that overlaps its window range is still reading. ``tgl_ingress_apr`` frames s_apr by the rescore job's layer count and modulation and recovers at every TLAST.
 
