@@ -89,6 +89,10 @@ module tgl_ingress
   );
 
   // CHANNEL SIDE
+  // The row buffers are a unit of their own beside channel ingress, to keep each under the size that
+  // is laid out whole.
+  tgl_ch_rows_if ch_rows ();
+
   tgl_ingress_ch #(
       .SEQ_W(SEQ_W)
   ) u_ch (
@@ -103,11 +107,17 @@ module tgl_ingress
       .job        (job_ch),
       .ctx        (ctx_ch),
       .mat        (mat),
+      .rows       (ch_rows),
       .matrix_in  (matrix_in),
       .early_last (ch_early_last),
       .late_last  (ch_late_last),
       .job_seq    (ch_seq),
       .waiting    (ch_waiting)
+  );
+
+  tgl_ingress_ch_rows u_ch_rows (
+      .clk (clk),
+      .rows(ch_rows)
   );
 
   // A PRIORI PORT

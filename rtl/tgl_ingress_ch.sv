@@ -15,6 +15,7 @@ module tgl_ingress_ch
            tgl_job_if.client                  job,
            tgl_ctx_ch_if.ingress              ctx,
            tgl_mat_if.source                  mat,
+           tgl_ch_rows_if.ingress             rows,
     output logic                              matrix_in,
     output logic                              early_last,
     output logic                              late_last,
@@ -213,20 +214,10 @@ module tgl_ingress_ch
   end
 
   // ROW STORAGE
-  // Each buffer is a flop array of its own, within the size allowed for flops.
-  row_t buffer_read[BUFFERS];  // row out_row of each buffer
-
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
-    row_t rows[ROWS];
-
-    always_ff @(posedge clk) begin
-      if (row_fire && (write_buf == 1'(b))) begin
-        rows[rx_row] <= row_masked;
-      end
-    end
-
-    assign buffer_read[b] = rows[out_row[ROW_W-1:0]];
-  end
+  assign rows.write = row_fire;
+  assign rows.write_buf = write_buf;
+  assign rows.write_row = rx_row;
+  assign rows.write_data = row_masked;
 
   // FRAMING EVENTS
   always_ff @(posedge clk) begin
@@ -478,14 +469,10 @@ module tgl_ingress_ch
       && buf_sigma[read_buf] && buf_inv[read_buf];
   assign out_load = out_busy && (!mat.valid || mat.ready);
 
-  always_comb begin
-    for (int k = 0; k < MAX_LAYERS; k++) begin
-      out_source[k] = buffer_read[out_buf][out_hdr.perm[3*k+:3]];
-    end
-    if (out_row >= out_rows) begin
-      out_source = '0;
-    end
-  end
+  assign rows.read_buf = out_buf;
+  assign rows.read_row = out_row[ROW_W-1:0];
+  assign rows.read_perm = out_hdr.perm;
+  assign out_source = (out_row >= out_rows) ? '0 : rows.read_data;
 
   always_ff @(posedge clk) begin
     if (reset) begin

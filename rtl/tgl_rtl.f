@@ -13,6 +13,7 @@ rtl/tgl_job_if.sv
 rtl/tgl_kb_ld_if.sv
 rtl/tgl_llr_ld_if.sv
 rtl/tgl_mat_if.sv
+rtl/tgl_ch_rows_if.sv
 rtl/tgl_prep_if.sv
 rtl/tgl_rb_if.sv
 rtl/tgl_re_if.sv
@@ -31,6 +32,7 @@ rtl/tgl_nr_recip.sv
 rtl/tgl_isqrt.sv
 rtl/tgl_sort8.sv
 rtl/tgl_ingress_re.sv
+rtl/tgl_ingress_ch_rows.sv
 rtl/tgl_ingress_ch.sv
 rtl/tgl_ingress.sv
 rtl/tgl_qrd_boundary.sv
