@@ -63,13 +63,13 @@ gls-%:
 	command -v $(GLS_MEASURE) > /dev/null || { fail "no $(GLS_MEASURE) to measure the runs"; finish; }; \
 	test -s $$netlist || { fail "no netlist $$netlist, run make synth-$* first"; finish; }; \
 	\
-	python3 syn/gls/reset_bench.py --netlist $$netlist --top $(TOP) --reset-cycles $(GLS_RESET_CYCLES) \
+	python3 syn/pnr/reset_bench.py --netlist $$netlist --top $(TOP) --reset-cycles $(GLS_RESET_CYCLES) \
 	  --idle-cycles $(GLS_IDLE_CYCLES) --low "$(GLS_LOW_OUTPUTS)" $(addprefix --when ,$(GLS_QUALIFIED_OUTPUTS)) \
-	  --out $$dir/reset/tb_gls_reset.sv > $$dir/reset/sim.log 2>&1 \
+	  --out $$dir/reset/tb_reset.sv > $$dir/reset/sim.log 2>&1 \
 	  || { fail "no reset bench, see $$dir/reset/sim.log"; finish; }; \
 	code=0; \
 	$(GLS_MEASURE) -f 'measured wall_s %e rss_kb %M' -a -o $$dir/reset/sim.log timeout $(GLS_TIMEOUT) \
-	  $(call sim_netlist_run,tb_gls_reset,$(SEED),$$dir/reset/tb_gls_reset.sv $(GLS_CELL_MODELS) -f $(MACRO_LIST) \
+	  $(call sim_netlist_run,tb_reset,$(SEED),$$dir/reset/tb_reset.sv $(GLS_CELL_MODELS) -f $(MACRO_LIST) \
 	    $$netlist) >> $$dir/reset/sim.log 2>&1 || code=$$?; \
 	read -r reset_s reset_mb < <(measured $$dir/reset/sim.log) || true; \
 	[ -n "$$reset_mb" ] && reset_mb=$$(( reset_mb / 1024 )) || { reset_s=-; reset_mb=-; }; \

@@ -16,6 +16,9 @@ pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(LIB_DIR)/$(macro).lib)
 # Functional models of the cells, for the reset check of the synthesized netlist
 PNR_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
+# Reset check: the outputs are checked in the last cycle of the reset and in every idle cycle after it
+PNR_RESET_CYCLES := 16
+PNR_IDLE_CYCLES := 32
 
 # ALL UNITS
 .PHONY: pnr pnr-units
@@ -72,9 +75,11 @@ pnr-%:
 	if [ -n "$(PNR_RESET_OUTPUTS_$*)" ]; then \
 	  mkdir -p $$dir/reset; \
 	  python3 syn/pnr/reset_bench.py --netlist $$dir/synth/$(PNR_TOP_$*).v --top $(PNR_TOP_$*) --clock $(PNR_CLOCK) \
-	    --outputs "$(PNR_RESET_OUTPUTS_$*)" --out $$dir/reset/tb_reset.sv > $$dir/reset/sim.log 2>&1 \
+	    --reset-cycles $(PNR_RESET_CYCLES) --reset-checks 1 --idle-cycles $(PNR_IDLE_CYCLES) \
+	    --known "$(PNR_RESET_OUTPUTS_$*)" $(addprefix --when ,$(PNR_RESET_WHEN_$*)) \
+	    --out $$dir/reset/tb_reset.sv > $$dir/reset/sim.log 2>&1 \
 	    && timeout $(TEST_TIMEOUT) $(call sim_run,tb_reset,$(SEED),$(SIM_NETLIST_FLAGS) $(PNR_CELL_MODELS) \
-	      $$dir/synth/$(PNR_TOP_$*).v $$dir/reset/tb_reset.sv) >> $$dir/reset/sim.log 2>&1 \
+	      -f $(MACRO_LIST) $$dir/synth/$(PNR_TOP_$*).v $$dir/reset/tb_reset.sv) >> $$dir/reset/sim.log 2>&1 \
 	    && grep -q '^TEST PASSED' $$dir/reset/sim.log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$dir/reset/sim.log \
 	    && reset=known || { reset=unknown; fail "control outputs unknown after reset, see $$dir/reset/sim.log"; }; \
 	fi; \
