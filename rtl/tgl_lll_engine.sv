@@ -199,21 +199,44 @@ module tgl_lll_engine
     for (int col = 0; col < Q_COLS; col++) q_in[col] = in_data[DATA_W*col+:DATA_W];
   end
 
+  // The Q rows are a unit of their own beside the rotation, to keep each under the size that is laid
+  // out whole.
+  logic                                   apply_valid;
+  logic                 [      DIM_W-1:0] apply_k;
+  logic                 [  Q_CHUNK_W-1:0] apply_chunk;
+  word_t                [Q_CHUNK_COLS-1:0] apply_upper;
+  word_t                [Q_CHUNK_COLS-1:0] apply_lower;
+
   tgl_lll_qrot u_qrot (
-      .clk      (clk),
-      .reset    (reset),
-      .clear    (first_beat),
-      .q_we     (take && in_kind == PREP_QROW),
-      .q_row    (in_index),
-      .q_data   (q_in),
-      .loaded   (!load_open),
-      .log_valid(log_valid),
-      .log_ready(log_ready),
-      .log_k    (log_k),
-      .log_cg   (log_cg),
-      .log_sg   (log_sg),
-      .busy     (qrot_busy),
-      .q        (q)
+      .clk        (clk),
+      .reset      (reset),
+      .clear      (first_beat),
+      .loaded     (!load_open),
+      .log_valid  (log_valid),
+      .log_ready  (log_ready),
+      .log_k      (log_k),
+      .log_cg     (log_cg),
+      .log_sg     (log_sg),
+      .busy       (qrot_busy),
+      .q          (q),
+      .apply_valid(apply_valid),
+      .apply_k    (apply_k),
+      .apply_chunk(apply_chunk),
+      .apply_upper(apply_upper),
+      .apply_lower(apply_lower)
+  );
+
+  tgl_lll_qstore u_qstore (
+      .clk        (clk),
+      .q_we       (take && in_kind == PREP_QROW),
+      .q_row      (in_index),
+      .q_data     (q_in),
+      .apply_valid(apply_valid),
+      .apply_k    (apply_k),
+      .apply_chunk(apply_chunk),
+      .apply_upper(apply_upper),
+      .apply_lower(apply_lower),
+      .q          (q)
   );
 
   // STATE ARRAYS

@@ -9,6 +9,9 @@ package tgl_lll_pkg;
   localparam int DIM_W = $clog2(DIM);
   localparam int COUNT_W = DIM_W + 1;  // holds n = DIM
   localparam int Q_COLS = 2 * MAX_PORTS;
+  localparam int Q_CHUNK_COLS = 8;  // Q columns rotated per cycle
+  localparam int Q_CHUNKS = Q_COLS / Q_CHUNK_COLS;
+  localparam int Q_CHUNK_W = $clog2(Q_CHUNKS);
   localparam int ZSUM_W = 7;
   localparam int WIDE_W = 48;  // carrier for range checks and saturation
 

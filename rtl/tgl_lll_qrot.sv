@@ -1,4 +1,4 @@
-// Q store of one reduction engine, rotated by the logged swaps.
+// Givens rotation of the Q rows of one reduction engine, replaying the logged swaps chunk by chunk.
 module tgl_lll_qrot
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
@@ -6,9 +6,6 @@ module tgl_lll_qrot
     input  logic              clk,
     input  logic              reset,
     input  logic              clear,          // a new context starts loading
-    input  logic              q_we,
-    input  logic  [DIM_W-1:0] q_row,
-    input  qrow_t             q_data,
     input  logic              loaded,         // every Q row and d are in
     input  logic              log_valid,
     output logic              log_ready,
@@ -16,14 +13,19 @@ module tgl_lll_qrot
     input  word_t             log_cg,
     input  word_t             log_sg,
     output logic              busy,
-    output qrow_t             q        [DIM]
+    input  qrow_t             q        [DIM],
+    output logic                                   apply_valid,
+    output logic                 [      DIM_W-1:0] apply_k,
+    output logic                 [  Q_CHUNK_W-1:0] apply_chunk,
+    output word_t                [Q_CHUNK_COLS-1:0] apply_upper,  // new words of row k-1
+    output word_t                [Q_CHUNK_COLS-1:0] apply_lower   // new words of row k
 );
 
   localparam int LOG_DEPTH = 4;
   localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
-  localparam int CHUNK_COLS = 8;
-  localparam int CHUNKS = Q_COLS / CHUNK_COLS;
-  localparam int CHUNK_W = $clog2(CHUNKS);
+  localparam int CHUNK_COLS = Q_CHUNK_COLS;
+  localparam int CHUNKS = Q_CHUNKS;
+  localparam int CHUNK_W = Q_CHUNK_W;
   localparam int PROD_W = 2 * DATA_W;
 
   typedef struct packed {
@@ -116,10 +118,7 @@ module tgl_lll_qrot
   end
 
   // PRODUCTS
-  logic                    apply_valid;
-  logic      [  DIM_W-1:0] apply_k;
-  logic      [CHUNK_W-1:0] apply_chunk;
-  products_t               apply_q     [CHUNK_COLS];
+  products_t apply_q[CHUNK_COLS];
 
   always_ff @(posedge clk) begin
     if (reset || clear) apply_valid <= 1'b0;
@@ -137,22 +136,11 @@ module tgl_lll_qrot
     end
   end
 
-  // STORE
-  for (genvar row = 0; row < DIM; row++) begin : g_row
-    always_ff @(posedge clk) begin
-      if (q_we && q_row == DIM_W'(row)) begin
-        q[row] <= q_data;
-      end else if (apply_valid && apply_k - 1'b1 == DIM_W'(row)) begin
-        for (int col = 0; col < CHUNK_COLS; col++) begin
-          q[row][CHUNK_COLS*apply_chunk+col] <=
-              givens_round(WIDE_W'(apply_q[col].cg_x) + WIDE_W'(apply_q[col].sg_y));
-        end
-      end else if (apply_valid && apply_k == DIM_W'(row)) begin
-        for (int col = 0; col < CHUNK_COLS; col++) begin
-          q[row][CHUNK_COLS*apply_chunk+col] <=
-              givens_round(WIDE_W'(apply_q[col].sg_x) - WIDE_W'(apply_q[col].cg_y));
-        end
-      end
+  // ROTATED WORDS
+  always_comb begin
+    for (int col = 0; col < CHUNK_COLS; col++) begin
+      apply_upper[col] = givens_round(WIDE_W'(apply_q[col].cg_x) + WIDE_W'(apply_q[col].sg_y));
+      apply_lower[col] = givens_round(WIDE_W'(apply_q[col].sg_x) - WIDE_W'(apply_q[col].cg_y));
     end
   end
 

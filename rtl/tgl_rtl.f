@@ -40,6 +40,7 @@ rtl/tgl_qrd_unit.sv
 rtl/tgl_qrd.sv
 rtl/tgl_lll_pkg.sv
 rtl/tgl_invsqrt.sv
+rtl/tgl_lll_qstore.sv
 rtl/tgl_lll_qrot.sv
 rtl/tgl_lll_loop.sv
 rtl/tgl_lll_final.sv
