@@ -80,3 +80,83 @@ PNR_PARAMS_gain_comp :=
 PNR_UTIL_gain_comp := 40
 PNR_MACROS_gain_comp :=
 PNR_RESET_OUTPUTS_gain_comp :=
+
+# CONTROL UNITS
+PNR_UNITS += qrd_boundary qrd_unit cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write
+
+# QR array, boundary cell with its CORDIC chains and gain compensation
+PNR_TOP_qrd_boundary := tgl_qrd_boundary
+PNR_PARAMS_qrd_boundary :=
+PNR_UTIL_qrd_boundary := 40
+PNR_MACROS_qrd_boundary :=
+PNR_RESET_OUTPUTS_qrd_boundary := out_valid
+
+# QR array, internal unit 0 with its CORDIC chains and gain compensation
+PNR_TOP_qrd_unit := tgl_qrd_unit
+PNR_PARAMS_qrd_unit := UNIT=0
+PNR_UTIL_qrd_unit := 40
+PNR_MACROS_qrd_unit :=
+PNR_RESET_OUTPUTS_qrd_unit := out_valid
+
+# CORDIC chain with the one-iteration head stage, in vectoring mode
+PNR_TOP_cordic_chain := tgl_cordic_chain
+PNR_PARAMS_cordic_chain := W=28 FIRST=0 STAGES=7 HEAD=1 VECTORING=1
+PNR_UTIL_cordic_chain := 40
+PNR_MACROS_cordic_chain :=
+PNR_RESET_OUTPUTS_cordic_chain :=
+
+# Reduction engine, Givens rotation of the Q rows with its swap log
+PNR_TOP_lll_qrot := tgl_lll_qrot
+PNR_PARAMS_lll_qrot :=
+PNR_UTIL_lll_qrot := 40
+PNR_MACROS_lll_qrot :=
+PNR_RESET_OUTPUTS_lll_qrot := log_ready busy apply_valid
+
+# Reduction engine, Q rows
+PNR_TOP_lll_qstore := tgl_lll_qstore
+PNR_PARAMS_lll_qstore :=
+PNR_UTIL_lll_qstore := 40
+PNR_MACROS_lll_qstore :=
+PNR_RESET_OUTPUTS_lll_qstore :=
+
+# Channel ingress without its row buffers
+PNR_TOP_ingress_ch := tgl_ingress_ch
+PNR_PARAMS_ingress_ch := SEQ_W=10
+PNR_UTIL_ingress_ch := 40
+PNR_MACROS_ingress_ch :=
+PNR_RESET_OUTPUTS_ingress_ch := s_ch_tready matrix_in early_last late_last
+
+# Row buffers of channel ingress
+PNR_TOP_ingress_ch_rows := tgl_ingress_ch_rows
+PNR_PARAMS_ingress_ch_rows :=
+PNR_UTIL_ingress_ch_rows := 40
+PNR_MACROS_ingress_ch_rows :=
+PNR_RESET_OUTPUTS_ingress_ch_rows :=
+
+# RE ingress with its rescore handover and RE queue
+PNR_TOP_ingress_re := tgl_ingress_re
+PNR_PARAMS_ingress_re := SEQ_W=10 RE_CREDITS_P=64 FIFO_DEPTH=2 ITER_EN=1
+PNR_UTIL_ingress_re := 40
+PNR_MACROS_ingress_re :=
+PNR_RESET_OUTPUTS_ingress_re := s_re_tready re_in early_last late_last
+
+# A priori ingress with its request and response queues
+PNR_TOP_ingress_apr := tgl_ingress_apr
+PNR_PARAMS_ingress_apr := REQ_DEPTH=4
+PNR_UTIL_ingress_apr := 40
+PNR_MACROS_ingress_apr :=
+PNR_RESET_OUTPUTS_ingress_apr := s_apr_tready early_last late_last waiting
+
+# Job table, whose memory is a macro
+PNR_TOP_job_table := tgl_job_table
+PNR_PARAMS_job_table := DEPTH=512 CLIENTS=3 AHEAD=2
+PNR_UTIL_job_table := 40
+PNR_MACROS_job_table := fakeram7_256x34
+PNR_RESET_OUTPUTS_job_table := full empty
+
+# Context write side, both banks of 273 PRBs
+PNR_TOP_ctx_write := tgl_ctx_write
+PNR_PARAMS_ctx_write := NUM_PRB=273 CTX_W=10 ROT_AW=14 XFORM_AW=13 LLR_REC_W=76 LR_EN=1 TREE_AHEAD=3
+PNR_UTIL_ctx_write := 40
+PNR_MACROS_ctx_write :=
+PNR_RESET_OUTPUTS_ctx_write := rot_we tree_we xform_we llr_we ready_set
