@@ -66,7 +66,6 @@ module tgl_lll_engine
   logic qrot_busy;
   lll_status_t loop_status;
 
-  qrow_t q[DIM];
   rvec_t d;
 
   // LOAD
@@ -206,6 +205,12 @@ module tgl_lll_engine
   logic                 [  Q_CHUNK_W-1:0] apply_chunk;
   word_t                [Q_CHUNK_COLS-1:0] apply_upper;
   word_t                [Q_CHUNK_COLS-1:0] apply_lower;
+  logic                 [      DIM_W-1:0] operand_k;
+  logic                 [  Q_CHUNK_W-1:0] operand_chunk;
+  word_t                [Q_CHUNK_COLS-1:0] operand_upper;
+  word_t                [Q_CHUNK_COLS-1:0] operand_lower;
+  logic                 [      DIM_W-1:0] unload_row;
+  qrow_t                                  unload_data;
 
   tgl_lll_qrot u_qrot (
       .clk        (clk),
@@ -217,8 +222,11 @@ module tgl_lll_engine
       .log_k      (log_k),
       .log_cg     (log_cg),
       .log_sg     (log_sg),
-      .busy       (qrot_busy),
-      .q          (q),
+      .busy         (qrot_busy),
+      .operand_k    (operand_k),
+      .operand_chunk(operand_chunk),
+      .operand_upper(operand_upper),
+      .operand_lower(operand_lower),
       .apply_valid(apply_valid),
       .apply_k    (apply_k),
       .apply_chunk(apply_chunk),
@@ -235,8 +243,13 @@ module tgl_lll_engine
       .apply_k    (apply_k),
       .apply_chunk(apply_chunk),
       .apply_upper(apply_upper),
-      .apply_lower(apply_lower),
-      .q          (q)
+      .apply_lower  (apply_lower),
+      .operand_k    (operand_k),
+      .operand_chunk(operand_chunk),
+      .operand_upper(operand_upper),
+      .operand_lower(operand_lower),
+      .unload_row   (unload_row),
+      .unload_data  (unload_data)
   );
 
   // STATE ARRAYS
@@ -327,6 +340,8 @@ module tgl_lll_engine
   // UNLOAD
   logic [DIM_W-1:0] part;
 
+  assign unload_row = DIM_W'(beat - BEAT_W'(BEAT_QROW));
+
   always_comb begin
     out_data = '0;
     part = '0;
@@ -356,7 +371,7 @@ module tgl_lll_engine
     end else begin
       out_kind = PREP_QROW;
       part = DIM_W'(beat - BEAT_W'(BEAT_QROW));
-      out_data = q[part];
+      out_data = unload_data;
     end
   end
 

@@ -13,7 +13,10 @@ module tgl_lll_qrot
     input  word_t             log_cg,
     input  word_t             log_sg,
     output logic              busy,
-    input  qrow_t             q        [DIM],
+    output logic                 [      DIM_W-1:0] operand_k,      // rows k-1 and k are read
+    output logic                 [  Q_CHUNK_W-1:0] operand_chunk,
+    input  word_t                [Q_CHUNK_COLS-1:0] operand_upper,  // row k-1 of the chunk
+    input  word_t                [Q_CHUNK_COLS-1:0] operand_lower,  // row k of the chunk
     output logic                                   apply_valid,
     output logic                 [      DIM_W-1:0] apply_k,
     output logic                 [  Q_CHUNK_W-1:0] apply_chunk,
@@ -93,6 +96,9 @@ module tgl_lll_qrot
   end
 
   // OPERANDS
+  assign operand_k = current.k;
+  assign operand_chunk = chunk;
+
   logic                read_valid;
   logic  [  DIM_W-1:0] read_k;
   logic  [CHUNK_W-1:0] read_chunk;
@@ -112,8 +118,8 @@ module tgl_lll_qrot
     read_cg <= current.cg;
     read_sg <= current.sg;
     for (int col = 0; col < CHUNK_COLS; col++) begin
-      read_x[col] <= q[current.k-1'b1][CHUNK_COLS*chunk+col];
-      read_y[col] <= q[current.k][CHUNK_COLS*chunk+col];
+      read_x[col] <= operand_upper[col];
+      read_y[col] <= operand_lower[col];
     end
   end
 

@@ -12,8 +12,15 @@ module tgl_lll_qstore
     input  logic                 [  Q_CHUNK_W-1:0] apply_chunk,
     input  word_t                [Q_CHUNK_COLS-1:0] apply_upper,  // new words of row k-1
     input  word_t                [Q_CHUNK_COLS-1:0] apply_lower,  // new words of row k
-    output qrow_t                                  q           [DIM]
+    input  logic                 [      DIM_W-1:0] operand_k,
+    input  logic                 [  Q_CHUNK_W-1:0] operand_chunk,
+    output word_t                [Q_CHUNK_COLS-1:0] operand_upper,  // row k-1 of the chunk
+    output word_t                [Q_CHUNK_COLS-1:0] operand_lower,  // row k of the chunk
+    input  logic                 [      DIM_W-1:0] unload_row,
+    output qrow_t                                  unload_data
 );
+
+  qrow_t q[DIM];
 
   // STORE
   for (genvar row = 0; row < DIM; row++) begin : g_row
@@ -31,5 +38,15 @@ module tgl_lll_qstore
       end
     end
   end
+
+  // READ PORTS
+  always_comb begin
+    for (int col = 0; col < Q_CHUNK_COLS; col++) begin
+      operand_upper[col] = q[operand_k-1'b1][Q_CHUNK_COLS*operand_chunk+col];
+      operand_lower[col] = q[operand_k][Q_CHUNK_COLS*operand_chunk+col];
+    end
+  end
+
+  assign unload_data = q[unload_row];
 
 endmodule

@@ -82,7 +82,8 @@ PNR_MACROS_gain_comp :=
 PNR_RESET_OUTPUTS_gain_comp :=
 
 # CONTROL UNITS
-PNR_UNITS += qrd_boundary qrd_unit cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write
+PNR_UNITS += qrd_boundary qrd_unit cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write \
+  fifo_job fifo_entry fifo_side fifo_llr
 
 # QR array, boundary cell with its CORDIC chains and gain compensation
 PNR_TOP_qrd_boundary := tgl_qrd_boundary
@@ -105,12 +106,13 @@ PNR_UTIL_cordic_chain := 40
 PNR_MACROS_cordic_chain :=
 PNR_RESET_OUTPUTS_cordic_chain :=
 
-# Reduction engine, Givens rotation of the Q rows with its swap log
+# Reduction engine, Givens rotation of the Q rows with its swap log. Its reset is the engine's
+# active-high reset, which the reset bench does not drive, so no outputs are listed.
 PNR_TOP_lll_qrot := tgl_lll_qrot
 PNR_PARAMS_lll_qrot :=
 PNR_UTIL_lll_qrot := 40
 PNR_MACROS_lll_qrot :=
-PNR_RESET_OUTPUTS_lll_qrot := log_ready busy apply_valid
+PNR_RESET_OUTPUTS_lll_qrot :=
 
 # Reduction engine, Q rows
 PNR_TOP_lll_qstore := tgl_lll_qstore
@@ -160,3 +162,31 @@ PNR_PARAMS_ctx_write := NUM_PRB=273 CTX_W=10 ROT_AW=14 XFORM_AW=13 LLR_REC_W=76 
 PNR_UTIL_ctx_write := 40
 PNR_MACROS_ctx_write :=
 PNR_RESET_OUTPUTS_ctx_write := rot_we tree_we xform_we llr_we ready_set
+
+# Common FIFO at the size of the candidate window's job queue
+PNR_TOP_fifo_job := tgl_fifo
+PNR_PARAMS_fifo_job := WIDTH=67 DEPTH=4
+PNR_UTIL_fifo_job := 40
+PNR_MACROS_fifo_job :=
+PNR_RESET_OUTPUTS_fifo_job := valid room count
+
+# Common FIFO at the size of the candidate window's entry queue
+PNR_TOP_fifo_entry := tgl_fifo
+PNR_PARAMS_fifo_entry := WIDTH=825 DEPTH=4
+PNR_UTIL_fifo_entry := 40
+PNR_MACROS_fifo_entry :=
+PNR_RESET_OUTPUTS_fifo_entry := valid room count
+
+# Common FIFO at the size of the candidate window's side field queue
+PNR_TOP_fifo_side := tgl_fifo
+PNR_PARAMS_fifo_side := WIDTH=103 DEPTH=12
+PNR_UTIL_fifo_side := 40
+PNR_MACROS_fifo_side :=
+PNR_RESET_OUTPUTS_fifo_side := valid room count
+
+# Common FIFO at the size of the candidate window's LLR output queue
+PNR_TOP_fifo_llr := tgl_fifo
+PNR_PARAMS_fifo_llr := WIDTH=512 DEPTH=12
+PNR_UTIL_fifo_llr := 40
+PNR_MACROS_fifo_llr :=
+PNR_RESET_OUTPUTS_fifo_llr := valid room count
