@@ -18,7 +18,7 @@ from pathlib import Path
 UNITS = [
     ("regs", ["rtl/tgl_regs.sv", "rtl/tgl_job_table.sv"], "unit_regs"),
     ("ingress", ["rtl/tgl_ingress.sv", "rtl/tgl_ingress_re.sv", "rtl/tgl_ingress_re_rsc.sv", "rtl/tgl_ingress_ch.sv",
-                 "rtl/tgl_sort8.sv"], "top_random_mixed_a"),
+                 "rtl/tgl_ingress_ch_rows.sv", "rtl/tgl_sort8.sv"], "top_random_mixed_a"),
     ("qrd", ["rtl/tgl_qrd.sv", "rtl/tgl_qrd_boundary.sv", "rtl/tgl_qrd_unit.sv", "rtl/tgl_cordic_chain.sv",
              "rtl/tgl_cordic_stage.sv",
              "rtl/tgl_gain_comp.sv", "rtl/tgl_nr_recip.sv", "rtl/tgl_isqrt.sv"], "unit_qrd"),
@@ -32,7 +32,7 @@ UNITS = [
     ("egress", ["rtl/tgl_egress.sv"], "top_random_mixed_a"),
     ("ram", ["rtl/tgl_ram_sp.sv"], "unit_ram"),
     ("lll", ["rtl/tgl_lll.sv", "rtl/tgl_lll_engine.sv", "rtl/tgl_lll_loop.sv", "rtl/tgl_lll_final.sv",
-             "rtl/tgl_lll_qrot.sv", "rtl/tgl_invsqrt.sv"], "unit_lll"),
+             "rtl/tgl_lll_qrot.sv", "rtl/tgl_lll_qstore.sv", "rtl/tgl_invsqrt.sv"], "unit_lll"),
     ("bounds", ["rtl/tgl_bounds.sv"], "top_lll_corner"),
     ("iter", ["rtl/tgl_iter.sv", "rtl/tgl_iter_rescore.sv", "rtl/tgl_ingress_apr.sv"], "top_iter_store_rescore"),
     ("fifo", ["rtl/tgl_fifo.sv"], "top_random_mixed_a"),
