@@ -66,7 +66,6 @@ module tgl_lll_engine
   logic qrot_busy;
   lll_status_t loop_status;
 
-  qrow_t q[DIM];
   rvec_t d;
 
   // LOAD
@@ -199,21 +198,58 @@ module tgl_lll_engine
     for (int col = 0; col < Q_COLS; col++) q_in[col] = in_data[DATA_W*col+:DATA_W];
   end
 
+  // The Q rows are a unit of their own beside the rotation, to keep each under the size that is laid
+  // out whole.
+  logic                     apply_valid;
+  logic  [       DIM_W-1:0] apply_k;
+  logic  [   Q_CHUNK_W-1:0] apply_chunk;
+  word_t [Q_CHUNK_COLS-1:0] apply_upper;
+  word_t [Q_CHUNK_COLS-1:0] apply_lower;
+  logic  [       DIM_W-1:0] operand_k;
+  logic  [   Q_CHUNK_W-1:0] operand_chunk;
+  word_t [Q_CHUNK_COLS-1:0] operand_upper;
+  word_t [Q_CHUNK_COLS-1:0] operand_lower;
+  logic  [       DIM_W-1:0] unload_row;
+  qrow_t                    unload_data;
+
   tgl_lll_qrot u_qrot (
-      .clk      (clk),
-      .reset    (reset),
-      .clear    (first_beat),
-      .q_we     (take && in_kind == PREP_QROW),
-      .q_row    (in_index),
-      .q_data   (q_in),
-      .loaded   (!load_open),
-      .log_valid(log_valid),
-      .log_ready(log_ready),
-      .log_k    (log_k),
-      .log_cg   (log_cg),
-      .log_sg   (log_sg),
-      .busy     (qrot_busy),
-      .q        (q)
+      .clk          (clk),
+      .reset        (reset),
+      .clear        (first_beat),
+      .loaded       (!load_open),
+      .log_valid    (log_valid),
+      .log_ready    (log_ready),
+      .log_k        (log_k),
+      .log_cg       (log_cg),
+      .log_sg       (log_sg),
+      .busy         (qrot_busy),
+      .operand_k    (operand_k),
+      .operand_chunk(operand_chunk),
+      .operand_upper(operand_upper),
+      .operand_lower(operand_lower),
+      .apply_valid  (apply_valid),
+      .apply_k      (apply_k),
+      .apply_chunk  (apply_chunk),
+      .apply_upper  (apply_upper),
+      .apply_lower  (apply_lower)
+  );
+
+  tgl_lll_qstore u_qstore (
+      .clk          (clk),
+      .q_we         (take && in_kind == PREP_QROW),
+      .q_row        (in_index),
+      .q_data       (q_in),
+      .apply_valid  (apply_valid),
+      .apply_k      (apply_k),
+      .apply_chunk  (apply_chunk),
+      .apply_upper  (apply_upper),
+      .apply_lower  (apply_lower),
+      .operand_k    (operand_k),
+      .operand_chunk(operand_chunk),
+      .operand_upper(operand_upper),
+      .operand_lower(operand_lower),
+      .unload_row   (unload_row),
+      .unload_data  (unload_data)
   );
 
   // STATE ARRAYS
@@ -304,6 +340,8 @@ module tgl_lll_engine
   // UNLOAD
   logic [DIM_W-1:0] part;
 
+  assign unload_row = DIM_W'(beat - BEAT_W'(BEAT_QROW));
+
   always_comb begin
     out_data = '0;
     part = '0;
@@ -333,7 +371,7 @@ module tgl_lll_engine
     end else begin
       out_kind = PREP_QROW;
       part = DIM_W'(beat - BEAT_W'(BEAT_QROW));
-      out_data = q[part];
+      out_data = unload_data;
     end
   end
 
