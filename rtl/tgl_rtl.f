@@ -13,6 +13,7 @@ rtl/tgl_job_if.sv
 rtl/tgl_kb_ld_if.sv
 rtl/tgl_llr_ld_if.sv
 rtl/tgl_mat_if.sv
+rtl/tgl_ch_rows_if.sv
 rtl/tgl_prep_if.sv
 rtl/tgl_rb_if.sv
 rtl/tgl_re_if.sv
@@ -32,6 +33,7 @@ rtl/tgl_isqrt.sv
 rtl/tgl_sort8.sv
 rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
+rtl/tgl_ingress_ch_rows.sv
 rtl/tgl_ingress_ch.sv
 rtl/tgl_ingress.sv
 rtl/tgl_qrd_boundary.sv
@@ -39,6 +41,7 @@ rtl/tgl_qrd_unit.sv
 rtl/tgl_qrd.sv
 rtl/tgl_lll_pkg.sv
 rtl/tgl_invsqrt.sv
+rtl/tgl_lll_qstore.sv
 rtl/tgl_lll_qrot.sv
 rtl/tgl_lll_loop.sv
 rtl/tgl_lll_final.sv
