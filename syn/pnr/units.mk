@@ -300,19 +300,22 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # The swap loop and the final size reduction are laid out whole at their shipped size, above the cell
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
-# the Givens rotation, both take the engine's active-high reset, so no outputs are listed.
+# the Givens rotation, both take the engine's active-high reset, so no outputs are listed. Their
+# matrix ports set the die rather than their cells. The loop has about 11,000 ports and the final
+# reduction about 23,500, which need a perimeter about 1.45 and 2.3 times that of a die at 40 %
+# utilization, so their utilization is lowered by the square of those ratios.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline
 PNR_TOP_lll_loop := tgl_lll_loop
 PNR_PARAMS_lll_loop :=
-PNR_UTIL_lll_loop := 40
+PNR_UTIL_lll_loop := 18
 PNR_MACROS_lll_loop :=
 PNR_RESET_OUTPUTS_lll_loop :=
 
 # Final size reduction shared by both engines
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-PNR_UTIL_lll_final := 40
+PNR_UTIL_lll_final := 7
 PNR_MACROS_lll_final :=
 PNR_RESET_OUTPUTS_lll_final :=
