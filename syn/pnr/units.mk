@@ -319,3 +319,15 @@ PNR_PARAMS_lll_final :=
 PNR_UTIL_lll_final := 7
 PNR_MACROS_lll_final :=
 PNR_RESET_OUTPUTS_lll_final :=
+
+# Stream inputs with their own glue (drain gating, the wait priority and the event register) around
+# the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
+# out whole at its shipped size, above the cell limit.
+PNR_UNITS += ingress
+
+# Stream inputs, both banks of 273 PRBs, with the a priori port
+PNR_TOP_ingress := tgl_ingress
+PNR_PARAMS_ingress := NUM_PRB_P=273 RE_CREDITS_P=64 ITER_EN=1
+PNR_UTIL_ingress := 40
+PNR_MACROS_ingress :=
+PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
