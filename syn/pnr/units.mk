@@ -295,3 +295,39 @@ PNR_PARAMS_fifo_llr := WIDTH=512 DEPTH=12
 PNR_UTIL_fifo_llr := 40
 PNR_MACROS_fifo_llr :=
 PNR_RESET_OUTPUTS_fifo_llr := valid room count
+
+# REDUCTION UNITS
+# The swap loop and the final size reduction are laid out whole at their shipped size, above the cell
+# limit. Their words are the reduction's matrix and vector types of the full dimension, which the
+# package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
+# the Givens rotation, both take the engine's active-high reset, so no outputs are listed. Their
+# matrix ports set the die rather than their cells. The loop has about 11,000 ports and the final
+# reduction about 23,500, which need a perimeter about 1.45 and 2.3 times that of a die at 40 %
+# utilization, so their utilization is lowered by the square of those ratios.
+PNR_UNITS += lll_loop lll_final
+
+# Reduction engine, speculative swap loop with its swap pipeline
+PNR_TOP_lll_loop := tgl_lll_loop
+PNR_PARAMS_lll_loop :=
+PNR_UTIL_lll_loop := 18
+PNR_MACROS_lll_loop :=
+PNR_RESET_OUTPUTS_lll_loop :=
+
+# Final size reduction shared by both engines
+PNR_TOP_lll_final := tgl_lll_final
+PNR_PARAMS_lll_final :=
+PNR_UTIL_lll_final := 7
+PNR_MACROS_lll_final :=
+PNR_RESET_OUTPUTS_lll_final :=
+
+# Stream inputs with their own glue (drain gating, the wait priority and the event register) around
+# the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
+# out whole at its shipped size, above the cell limit.
+PNR_UNITS += ingress
+
+# Stream inputs, both banks of 273 PRBs, with the a priori port
+PNR_TOP_ingress := tgl_ingress
+PNR_PARAMS_ingress := NUM_PRB_P=273 RE_CREDITS_P=64 ITER_EN=1
+PNR_UTIL_ingress := 40
+PNR_MACROS_ingress :=
+PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
