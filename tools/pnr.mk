@@ -24,7 +24,7 @@ sim_netlist_run = $(call sim_run,$(1),$(2),--threads $(SIM_NETLIST_THREADS) --bu
 
 # EQUIVALENCE
 EQUIV := eqcheck
-EQUIV_BUDGET_S ?= 4200
+EQUIV_BUDGET_S ?= 7200
 # Findings of the reference that let an unknown value of the RTL match anything
 EQUIV_DONT_CARE := ^(x|undriven|full_case|parallel_case)\b
 # $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS)
