@@ -19,6 +19,22 @@ PNR_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_T
 # Reset check: the outputs are checked in the last cycle of the reset and in every idle cycle after it
 PNR_RESET_CYCLES := 16
 PNR_IDLE_CYCLES := 32
+# Resets that the bench asserts, each NAME=LEVEL, where a row sets none
+PNR_RESET_PORTS := rst_n=0
+PNR_RESET_DIR := $(BUILD_DIR)/pnr_reset
+# $(call pnr_synth,UNIT,DIR): the unit alone, into DIR/synth
+pnr_synth = $(call synth_run,$(2)/synth/record.json,$(PNR_TOP_$(1)),$(PNR_PARAMS_$(1)),$(RTL_LIST),$(SDC),$(SLOW_LIBS) \
+  $(call pnr_macro_libs,$(1)),$(DONT_USE_CELLS),$(2)/synth,$(SYNTH_MARGIN)) > $(2)/synth/synth.log 2>&1 || true; \
+  grep -Eq '$(SYNTH_PASS)' $(2)/synth/record.json 2>/dev/null && test -s $(2)/synth/$(PNR_TOP_$(1)).v
+# $(call pnr_reset,UNIT,DIR): the reset bench on the netlist in DIR/synth, logged to DIR/reset/sim.log
+pnr_reset = mkdir -p $(2)/reset && python3 syn/pnr/reset_bench.py --netlist $(2)/synth/$(PNR_TOP_$(1)).v \
+  --top $(PNR_TOP_$(1)) --clock $(PNR_CLOCK) $(addprefix --reset ,$(or $(PNR_RESET_PORTS_$(1)),$(PNR_RESET_PORTS))) \
+  --reset-cycles $(PNR_RESET_CYCLES) --reset-checks 1 --idle-cycles $(PNR_IDLE_CYCLES) \
+  --known "$(PNR_RESET_OUTPUTS_$(1))" $(addprefix --when ,$(PNR_RESET_WHEN_$(1))) \
+  --out $(2)/reset/tb_reset.sv > $(2)/reset/sim.log 2>&1 \
+  && timeout $(TEST_TIMEOUT) $(call sim_run,tb_reset,$(SEED),$(SIM_NETLIST_FLAGS) $(PNR_CELL_MODELS) \
+    -f $(MACRO_LIST) $(2)/synth/$(PNR_TOP_$(1)).v $(2)/reset/tb_reset.sv) >> $(2)/reset/sim.log 2>&1 \
+  && grep -q '^TEST PASSED' $(2)/reset/sim.log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $(2)/reset/sim.log
 
 # ALL UNITS
 .PHONY: pnr pnr-units
@@ -66,22 +82,13 @@ pnr-%:
 	}; \
 	echo "pnr $*: $(PNR_TOP_$*) $(PNR_PARAMS_$*)"; \
 	start=$$(date +%s); \
-	$(call synth_run,$$dir/synth/record.json,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(DONT_USE_CELLS),$$dir/synth,$(SYNTH_MARGIN)) \
-	  > $$dir/synth/synth.log 2>&1 || true; \
+	synthesized=yes; { $(call pnr_synth,$*,$$dir); } || synthesized=no; \
 	synth_s=$$(( $$(date +%s) - start )); \
-	grep -Eq '$(SYNTH_PASS)' $$dir/synth/record.json 2>/dev/null && test -s $$dir/synth/$(PNR_TOP_$*).v \
-	  || { fail "synthesis failed, see $$dir/synth/synth.log"; finish; }; \
+	[ $$synthesized = yes ] || { fail "synthesis failed, see $$dir/synth/synth.log"; finish; }; \
 	\
 	if [ -n "$(PNR_RESET_OUTPUTS_$*)" ]; then \
-	  mkdir -p $$dir/reset; \
-	  python3 syn/pnr/reset_bench.py --netlist $$dir/synth/$(PNR_TOP_$*).v --top $(PNR_TOP_$*) --clock $(PNR_CLOCK) \
-	    --reset-cycles $(PNR_RESET_CYCLES) --reset-checks 1 --idle-cycles $(PNR_IDLE_CYCLES) \
-	    --known "$(PNR_RESET_OUTPUTS_$*)" $(addprefix --when ,$(PNR_RESET_WHEN_$*)) \
-	    --out $$dir/reset/tb_reset.sv > $$dir/reset/sim.log 2>&1 \
-	    && timeout $(TEST_TIMEOUT) $(call sim_run,tb_reset,$(SEED),$(SIM_NETLIST_FLAGS) $(PNR_CELL_MODELS) \
-	      -f $(MACRO_LIST) $$dir/synth/$(PNR_TOP_$*).v $$dir/reset/tb_reset.sv) >> $$dir/reset/sim.log 2>&1 \
-	    && grep -q '^TEST PASSED' $$dir/reset/sim.log && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$dir/reset/sim.log \
-	    && reset=known || { reset=unknown; fail "control outputs unknown after reset, see $$dir/reset/sim.log"; }; \
+	  { $(call pnr_reset,$*,$$dir); } && reset=known \
+	    || { reset=unknown; fail "control outputs unknown after reset, see $$dir/reset/sim.log"; }; \
 	fi; \
 	\
 	start=$$(date +%s); \
@@ -143,5 +150,22 @@ pnr-%:
 	if [ $$code -eq $(EQUIV_PASS_EXIT) ] && grep -Eq '$(EQUIV_PASS)' $$dir/eq/equiv.log; then equiv=equal; \
 	else equiv=exit$$code; fail "equivalence ended with exit code $$code, see $$dir/eq/equiv.log"; fi; \
 	finish
+
+# RESET CHECK ALONE
+# The unit is synthesized as for its layout, and its netlist taken through reset.
+pnr-reset-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-reset-%: SYNTH_STAGES = 0
+pnr-reset-%:
+	@[ -n "$(PNR_TOP_$*)" ] || { echo "pnr-reset $*: no row in syn/pnr/units.mk"; exit 1; }
+	@[ -n "$(PNR_RESET_OUTPUTS_$*)" ] || { echo "pnr-reset $*: the row lists no reset outputs"; exit 1; }
+	@rm -rf $(PNR_RESET_DIR)/$* && mkdir -p $(PNR_RESET_DIR)/$*/synth $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/pnr_reset_$*.pass && touch $(RESULTS_DIR)/pnr_reset_$*.fail
+	@echo "pnr-reset $*: $(strip $(PNR_TOP_$*) $(PNR_PARAMS_$*)), $(or $(PNR_RESET_PORTS_$*),$(PNR_RESET_PORTS)) in reset"
+	@$(call pnr_synth,$*,$(PNR_RESET_DIR)/$*) \
+	  || { echo "pnr-reset $*: synthesis failed, see $(PNR_RESET_DIR)/$*/synth/synth.log"; exit 1; }
+	@$(call pnr_reset,$*,$(PNR_RESET_DIR)/$*) \
+	  || { echo "pnr-reset $*: control outputs unknown after reset, see $(PNR_RESET_DIR)/$*/reset/sim.log"; exit 1; }
+	@grep -h '^reset bench:' $(PNR_RESET_DIR)/$*/reset/sim.log | sed 's/^/pnr-reset $*: /'
+	@mv $(RESULTS_DIR)/pnr_reset_$*.fail $(RESULTS_DIR)/pnr_reset_$*.pass
 
 .DEFAULT_GOAL := $(pnr_default_goal)
