@@ -2,6 +2,9 @@
 # Each unit is laid out on its own, with the same configuration and constraint file. A row gives the
 # top module, its parameters, the core utilization in percent, the macros that the unit holds and the
 # control outputs that must be known once its synthesized netlist leaves reset (none: not simulated).
+# The reset bench asserts rst_n alone unless the row names the resets with their asserted level
+# (PNR_RESET_PORTS_unit, NAME=LEVEL ...). The datapath reset of the stream and context units stays low,
+# as it does while rst_n is asserted in the design.
 PNR_UNITS ?= kbest_leaf ctx_state kbest_root bounds regs invsqrt sort8 nr_recip isqrt ctx_sched gain_comp
 
 # Tree search, leaf stage at full size
@@ -46,12 +49,14 @@ PNR_UTIL_ctx_sched := 40
 PNR_MACROS_ctx_sched :=
 PNR_RESET_OUTPUTS_ctx_sched := rot_read tree_read tree_busy_ahead llr_read xform_read
 
-# Shift-and-add inverse square root of the reduction
+# Shift-and-add inverse square root of the reduction, with the engine's active-high reset
 PNR_TOP_invsqrt := tgl_invsqrt
 PNR_PARAMS_invsqrt :=
 PNR_UTIL_invsqrt := 40
 PNR_MACROS_invsqrt :=
-PNR_RESET_OUTPUTS_invsqrt :=
+PNR_RESET_PORTS_invsqrt := reset=1
+PNR_RESET_OUTPUTS_invsqrt := out_valid
+PNR_RESET_WHEN_invsqrt := out_valid=out_value
 
 # Newton-Raphson reciprocal, as the QR array and the reduction use it
 PNR_TOP_nr_recip := tgl_nr_recip
@@ -211,13 +216,16 @@ PNR_UTIL_cordic_chain := 40
 PNR_MACROS_cordic_chain :=
 PNR_RESET_OUTPUTS_cordic_chain :=
 
-# Reduction engine, Givens rotation of the Q rows with its swap log. Its reset is the engine's
-# active-high reset, which the reset bench does not drive, so no outputs are listed.
+# Reduction engine, Givens rotation of the Q rows with its swap log. The engine's active-high reset
+# empties the log and stops the chunk sequence and both valid stages, so log_ready, busy and
+# apply_valid are known. The operand row is the last popped log entry, which is not reset.
 PNR_TOP_lll_qrot := tgl_lll_qrot
 PNR_PARAMS_lll_qrot :=
 PNR_UTIL_lll_qrot := 40
 PNR_MACROS_lll_qrot :=
-PNR_RESET_OUTPUTS_lll_qrot :=
+PNR_RESET_PORTS_lll_qrot := reset=1
+PNR_RESET_OUTPUTS_lll_qrot := log_ready busy apply_valid
+PNR_RESET_WHEN_lll_qrot := apply_valid=apply_k,apply_chunk,apply_upper,apply_lower
 
 # Reduction engine, Q rows
 PNR_TOP_lll_qstore := tgl_lll_qstore
@@ -300,25 +308,34 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # The swap loop and the final size reduction are laid out whole at their shipped size, above the cell
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
-# the Givens rotation, both take the engine's active-high reset, so no outputs are listed. Their
+# the Givens rotation, both take the engine's active-high reset, which the reset bench asserts. Their
 # matrix ports set the die rather than their cells. The loop has about 11,000 ports and the final
 # reduction about 23,500, which need a perimeter about 1.45 and 2.3 times that of a die at 40 %
 # utilization, so their utilization is lowered by the square of those ratios.
 PNR_UNITS += lll_loop lll_final
 
-# Reduction engine, speculative swap loop with its swap pipeline
+# Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
+# the status and every valid of the size reduction, swap and reciprocal pipelines, so done, status
+# and the four write and log strobes are known. Their words are held from the last use.
 PNR_TOP_lll_loop := tgl_lll_loop
 PNR_PARAMS_lll_loop :=
 PNR_UTIL_lll_loop := 18
 PNR_MACROS_lll_loop :=
-PNR_RESET_OUTPUTS_lll_loop :=
+PNR_RESET_PORTS_lll_loop := reset=1
+PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
+PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
+  swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
+  recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
 
-# Final size reduction shared by both engines
+# Final size reduction shared by both engines. The reset idles both engines with their flags clear
+# and empties the pipeline, so done, overflow, degenerate and group_we are known.
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
 PNR_UTIL_lll_final := 7
 PNR_MACROS_lll_final :=
-PNR_RESET_OUTPUTS_lll_final :=
+PNR_RESET_PORTS_lll_final := reset=1
+PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
+PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
 
 # Stream inputs with their own glue (drain gating, the wait priority and the event register) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
