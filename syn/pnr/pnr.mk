@@ -152,7 +152,9 @@ pnr-%:
 	finish
 
 # RESET CHECK ALONE
-# The unit is synthesized as for its layout, and its netlist taken through reset.
+# The unit is synthesized as for its layout, and its netlist taken through reset. These targets also
+# match pnr-%, whose settings apply too, so the stages that only the equivalence proof reads are
+# turned off again.
 pnr-reset-%: SYNTH_THREADS = $(PNR_CORES)
 pnr-reset-%: SYNTH_STAGES = 0
 pnr-reset-%:
