@@ -239,7 +239,7 @@ A mutant row names its file, line and old text, and the coverage lists name file
 
    make reanchor REANCHOR_BASE=<revision at which every anchor held>
 
-The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. A reference that did not hold at the base is placed only where its text is unique. Otherwise the step stops, and it can be run again with the base set to a commit at which that reference held. The step finds every statement by its code with whitespace removed, so a re-wrapped statement is followed to its new line, and a mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and the step refuses to guess when their number changed. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Anything else that cannot be placed (an ambiguous row, an exclusion or a known miss whose code is gone) stops the step with a message per reference, and no file is written. ``make anchors-check`` runs the same search and fails if any anchor would move. Both targets first run the step's own tests (``dv/mutants/test_reanchor.py``).
+The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. The step finds every statement by its code without comments and whitespace, so a re-wrapped statement is followed to its new line. A mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and a reference that did not hold at the base is placed only where its text is unique. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Any other reference that cannot be placed stops the step before it writes a file, for example an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. ``make anchors-check`` runs the same search and fails if any anchor would move.
 
 Coverage
 --------

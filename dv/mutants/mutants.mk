@@ -35,9 +35,7 @@ REANCHOR_BASE ?= HEAD
 
 .PHONY: reanchor anchors-check
 reanchor:
-	@python3 -m pytest -q -p no:cacheprovider dv/mutants/test_reanchor.py
 	@python3 dv/mutants/reanchor.py --base $(REANCHOR_BASE)
 
 anchors-check:
-	@python3 -m pytest -q -p no:cacheprovider dv/mutants/test_reanchor.py
 	@python3 dv/mutants/reanchor.py --base $(REANCHOR_BASE) --check

@@ -1,20 +1,25 @@
 #!/usr/bin/env python3
-"""Move the line anchors of the mutant table and the coverage lists to where their statements stand now.
+"""Move the line anchors of the mutant table and the coverage lists to where their code stands now.
 
-Statements are matched by their code with all whitespace removed, so a re-wrap or a realignment by the
-formatter is followed. A text that occurs several times in a file is told apart by its rank among those
-occurrences in the base revision, where the anchors held. A row whose text is gone from every RTL file
-retires to the retired list. Anything else that cannot be placed stops the script before it writes a file.
+Code is compared without comments and whitespace, so a re-wrapped or realigned statement is followed.
+A text that occurs several times in a file keeps its rank among the occurrences it had at the base
+revision. A mutant row whose text is gone from every RTL file retires. Anything else that cannot be
+placed stops the script before it writes a file.
 """
 
 import argparse
+import bisect
 import re
 import subprocess
 import sys
 from pathlib import Path
 
-RTL_GLOBS = ("rtl/*.sv", "rtl/macros/*.sv")
-RETIRED_HEADER = "# Rows that left the mutant table because their line was rewritten. They are not run."
+TABLE = Path("dv/mutants/mutants.tsv")
+RETIRED = Path("dv/mutants/retired.tsv")
+EXCLUSIONS = Path("dv/coverage/exclusions.txt")
+KNOWN_MISSES = Path("dv/coverage/known_misses.txt")
+EXCLUSION = r"(?P<path>\S+)(?P<sep>\s+)(?P<first>\d+)(?:-(?P<last>\d+))?(?P<rest>\s.*)"
+KNOWN_MISS = r"(?P<path>[^\s:]+)(?P<sep>:)(?P<first>\d+)(?P<rest>\s.*)"
 
 
 class PlaceError(Exception):
@@ -29,304 +34,192 @@ def squeeze(text):
     return re.sub(r"\s+", "", text)
 
 
-# SOURCE STREAMS
 class Stream:
-    """The code of a file without whitespace or comments, with the line and column of every character."""
+    """The code characters of a file without comments or whitespace, each with its line and column."""
 
-    def __init__(self, lines):
-        self.lines = lines
-        chars, where = [], []
-        for number, line in enumerate(lines):
-            for column, char in enumerate(code_of(line)):
-                if not char.isspace():
-                    chars.append(char)
-                    where.append((number, column))
-        self.text = "".join(chars)
-        self.where = where
+    def __init__(self, text):
+        self.lines = text.splitlines()
+        self.where = [(number, column) for number, line in enumerate(self.lines)
+                      for column, char in enumerate(code_of(line)) if not char.isspace()]
+        self.text = "".join(self.lines[number][column] for number, column in self.where)
 
     def hits(self, needle):
-        found, start = [], self.text.find(needle)
-        while needle and start >= 0:
-            found.append(start)
-            start = self.text.find(needle, start + 1)
-        return found
+        return [match.start() for match in re.finditer(f"(?={re.escape(needle)})", self.text)] if needle else []
 
-    def index_at(self, number, column):
-        for index, place in enumerate(self.where):
-            if place >= (number, column):
-                return index
-        return len(self.where)
+    def index(self, number, column=0):
+        return bisect.bisect_left(self.where, (number, column))
+
+    def start_of(self, number, old):
+        """Index of the first code character of old on line number, if the line holds old."""
+        code = code_of(self.lines[number]) if number < len(self.lines) else ""
+        if old not in code:
+            return None
+        return self.index(number, code.find(old) + len(old) - len(old.lstrip()))
 
 
-class Sources:
+class Tree:
     def __init__(self, base):
         self.base = base
-        self.current = {}
-        self.old = {}
+        self.streams = {}
 
-    def now(self, path):
-        if path not in self.current:
-            file = Path(path)
-            self.current[path] = Stream(file.read_text().splitlines()) if file.exists() else None
-        return self.current[path]
+    def files(self, path):
+        """Streams of path now and at the base revision, or None where it does not exist."""
+        if path not in self.streams:
+            shown = subprocess.run(["git", "show", f"{self.base}:{path}"], capture_output=True, text=True)
+            self.streams[path] = (Stream(Path(path).read_text()) if Path(path).exists() else None,
+                                  Stream(shown.stdout) if shown.returncode == 0 else None)
+        return self.streams[path]
 
-    def then(self, path):
-        if path not in self.old:
-            result = subprocess.run(["git", "show", f"{self.base}:{path}"], capture_output=True, text=True)
-            self.old[path] = Stream(result.stdout.splitlines()) if result.returncode == 0 else None
-        return self.old[path]
-
-    def rtl_files(self):
-        return sorted({str(path) for pattern in RTL_GLOBS for path in Path(".").glob(pattern)})
-
-
-def rank_in_base(sources, path, needle, number, column):
-    """Rank and count of the occurrence of needle that starts at (number, column) of the base file."""
-    stream = sources.then(path)
-    if stream is None:
+    def find(self, path, needle, base_index):
+        """Index of needle in path now, by its rank at the base revision when it occurs more than once."""
+        now, then = self.files(path)
+        hits = now.hits(needle) if now else []
+        before = then.hits(needle) if then and base_index is not None else []
+        if base_index not in before:
+            before = []
+        if before and len(before) == len(hits):
+            return hits[before.index(base_index)]
+        if len(hits) == 1 and len(before) <= 1:
+            return hits[0]
+        if hits:
+            counted = f", {len(before)} at the base" if before else ""
+            raise PlaceError(f"text occurs {len(hits)} times in {path}{counted}")
         return None
-    hits = stream.hits(needle)
-    start = stream.index_at(number, column)
-    if start not in hits:
-        return None
-    return hits.index(start), len(hits)
 
 
-def locate(sources, path, needle, rank):
-    """File and stream index of needle now, from its rank in the base revision when it occurs more than once."""
-    stream = sources.now(path)
-    hits = stream.hits(needle) if stream else []
-    if rank and len(hits) == rank[1]:
-        return path, hits[rank[0]]
-    if len(hits) == 1 and (rank is None or rank[1] == 1):
-        return path, hits[0]
-    if hits:
-        counted = f", {rank[1]} in the base revision" if rank else ""
-        raise PlaceError(f"text occurs {len(hits)} times in {path}{counted}")
-
-    # The statement left its file, so it must now occur exactly once among the RTL files.
-    elsewhere = [(other, hit) for other in sources.rtl_files() if other != path
-                 for hit in sources.now(other).hits(needle)]
-    if len(elsewhere) == 1:
-        return elsewhere[0]
-    if elsewhere:
-        raise PlaceError(f"text left {path} and occurs {len(elsewhere)} times in other RTL files")
-    return None
-
-
-# MUTANT ROWS
-def edit_span(old, new):
-    """Start and end in old, and the replacement, of the single edit that turns old into new."""
-    prefix = 0
-    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
-        prefix += 1
-    suffix = 0
-    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
-        suffix += 1
-    return prefix, len(old) - suffix, new[prefix:len(new) - suffix]
-
-
-def rebuild(segment, offset, start, end, insert):
-    """Apply the edit to segment, whose first code character is character offset of the squeezed old text."""
-    out, count, placed = [], offset, False
-    for char in segment:
-        if char.isspace():
-            if not (start < count < end):
-                out.append(char)
-            continue
-        if count == start and not placed and start < end:
-            out.append(insert)
-            placed = True
-        if not (start <= count < end):
-            out.append(char)
-        count += 1
-        if start == end and count == start and not placed:
-            out.append(insert)
-            placed = True
-    if not placed:
-        raise PlaceError("the edit falls outside the anchored line")
-    return "".join(out)
-
-
-def rank_on_line(sources, stream, path, number, old, needle):
-    column = code_of(stream.lines[number]).find(old) + len(old) - len(old.lstrip())
-    hits = stream.hits(needle)
-    start = stream.index_at(number, column)
-    return (hits.index(start), len(hits)) if start in hits else None
-
-
-def place_row(sources, row):
-    path, number, old, new = row["file"], int(row["line"]) - 1, row["old"], row["new"]
-    needle = squeeze(old)
-    start, end, insert = edit_span(needle, squeeze(new))
-    if start == end and not insert:
+def place_row(tree, row):
+    path, number, old = row["file"], int(row["line"]) - 1, row["old"]
+    needle, new = squeeze(old), squeeze(row["new"])
+    if needle == new:
         raise PlaceError("old and new texts do not differ")
-    rank = None
-    base = sources.then(path)
-    if base and number < len(base.lines) and old in code_of(base.lines[number]):
-        rank = rank_on_line(sources, base, path, number, old, needle)
+
+    # The edit replaces needle[start:end] by insert.
+    start, keep, shorter = 0, 0, min(len(needle), len(new))
+    while start < shorter and needle[start] == new[start]:
+        start += 1
+    while keep < shorter - start and needle[-1 - keep] == new[-1 - keep]:
+        keep += 1
+    end, insert = len(needle) - keep, new[start:len(new) - keep]
 
     # A row stays where its text still stands, unless that is another occurrence of the same text.
-    stream = sources.now(path)
-    if stream and number < len(stream.lines) and old in code_of(stream.lines[number]):
-        if rank is None or rank_on_line(sources, stream, path, number, old, needle) == rank:
-            return row, "kept"
-    found = locate(sources, path, needle, rank)
-    if found is None:
+    now, then = tree.files(path)
+    base_index = then.start_of(number, old) if then else None
+    now_index = now.start_of(number, old) if now else None
+    if now_index is not None and (base_index is None or tree.find(path, needle, base_index) == now_index):
+        return row, "kept"
+    hit = tree.find(path, needle, base_index)
+    if hit is None:
+        others = [other for other in map(str, sorted(Path("rtl").rglob("*.sv"))) if other != path]
+        if any(tree.files(other)[0].hits(needle) for other in others):
+            raise PlaceError(f"text left {path} for another RTL file")
         return row, "gone"
 
     # The anchor is the line that holds the edit, and the old text is the statement's part on that line.
-    path, hit = found
-    stream = sources.now(path)
-    edit_at = hit + (start if start < end else max(start - 1, 0))
-    line = stream.where[edit_at][0]
-    indices = [index for index in range(hit, hit + len(needle)) if stream.where[index][0] == line]
-    first, last = indices[0], indices[-1]
-    text = code_of(stream.lines[line])
-    segment = text[stream.where[first][1]:stream.where[last][1] + 1]
-    if text.find(segment) != stream.where[first][1]:
-        segment = text.strip()
-        first = stream.index_at(line, len(text) - len(text.lstrip()))
-    changed = rebuild(segment, first - hit, start, end, insert)
-    moved = dict(row, file=path, line=str(line + 1), old=segment, new=changed)
-    return moved, "moved" if (path, line + 1) != (row["file"], number + 1) or segment != old else "kept"
+    where = now.where[hit:hit + len(needle)]
+    line = where[start if start < end else max(start - 1, 0)][0]
+    if start < end and where[end - 1][0] != line:
+        raise PlaceError("the edit spans a line break")
+    code = code_of(now.lines[line])
+    columns = [column for at, column in where if at == line]
+    low, high = columns[0], columns[-1] + 1
+    if start < end:
+        cut = (where[start][1], where[end - 1][1] + 1)
+    elif start:
+        cut = (where[start - 1][1] + 1,) * 2
+    else:
+        cut = (where[0][1],) * 2
+    if code.find(code[low:high]) != low:
+        low, high = len(code) - len(code.lstrip()), len(code)
+    placed = dict(row, line=str(line + 1), old=code[low:high], new=code[low:cut[0]] + insert + code[cut[1]:high])
+    return placed, "kept" if (placed["line"], placed["old"]) == (row["line"], old) else "moved"
 
 
-def read_tsv(path):
-    lines = Path(path).read_text().splitlines()
-    comments = [line for line in lines if line.startswith("#")]
-    body = [line for line in lines if line and not line.startswith("#")]
-    columns = body[0].split("\t")
-    return comments, columns, [dict(zip(columns, line.split("\t"))) for line in body[1:]]
-
-
-def write_tsv(path, comments, columns, rows):
-    text = comments + ["\t".join(columns)] + ["\t".join(row[name] for name in columns) for row in rows]
-    Path(path).write_text("\n".join(text) + "\n")
-
-
-# COVERAGE LISTS
-def place_lines(sources, path, first, last):
-    """New first and last line of the code that lines first to last of path held in the base revision."""
-    stream = sources.now(path)
-    if stream is None:
+def place_lines(tree, path, first, last):
+    """Lines that now hold the code that lines first to last of path held at the base revision."""
+    now, then = tree.files(path)
+    if now is None:
         raise PlaceError(f"{path} does not exist")
-    base = sources.then(path) or stream
-    held = [code_of(line) for line in base.lines[first - 1:last]]
-    needle = squeeze("".join(held))
+    needle = squeeze("".join(code_of(line) for line in (then or now).lines[first - 1:last]))
     if not needle:
-        raise PlaceError(f"{path}:{first}-{last} holds no code in the base revision")
-    if squeeze("".join(code_of(line) for line in stream.lines[first - 1:last])) == needle:
+        raise PlaceError(f"{path}:{first}-{last} holds no code at the base")
+    if squeeze("".join(code_of(line) for line in now.lines[first - 1:last])) == needle:
         return first, last
-    column = next(len(line) - len(line.lstrip()) for line in held if line.strip())
-    number = first - 1 + next(index for index, line in enumerate(held) if line.strip())
-    rank = rank_in_base(sources, path, needle, number, column) if sources.then(path) else None
-    found = locate(sources, path, needle, rank)
-    if found is None or found[0] != path:
+    hit = tree.find(path, needle, then.index(first - 1) if then else None)
+    if hit is None:
         raise PlaceError(f"the code of {path}:{first}-{last} is no longer in that file")
-    hit = found[1]
-    return stream.where[hit][0] + 1, stream.where[hit + len(needle) - 1][0] + 1
+    return now.where[hit][0] + 1, now.where[hit + len(needle) - 1][0] + 1
 
 
-def move_exclusions(sources, path, problems):
-    lines = Path(path).read_text().splitlines()
+def move_references(tree, listing, pattern, problems):
     out, moved = [], 0
-    for number, text in enumerate(lines, start=1):
-        parts = text.split(None, 2)
-        match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) == 3 and not text.startswith("#") else None
+    for number, text in enumerate(listing.read_text().splitlines(), start=1):
+        match = None if text.startswith("#") else re.fullmatch(pattern, text)
         if not match:
             out.append(text)
             continue
-        first, last = int(match.group(1)), int(match.group(2) or match.group(1))
+        first, last = match["first"], match.groupdict().get("last")
         try:
-            new_first, new_last = place_lines(sources, parts[0], first, last)
+            new_first, new_last = place_lines(tree, match["path"], int(first), int(last or first))
         except PlaceError as error:
-            problems.append(f"{path}:{number}: {error}")
+            problems.append(f"{listing}:{number}: {error}")
             out.append(text)
             continue
-        span = str(new_first) if new_first == new_last and not match.group(2) else f"{new_first}-{new_last}"
-        moved += span != parts[1]
-        out.append(text.replace(f"{parts[0]} {parts[1]}", f"{parts[0]} {span}", 1))
-    return out, moved
-
-
-def move_known_misses(sources, path, problems):
-    lines = Path(path).read_text().splitlines()
-    out, moved = [], 0
-    for number, text in enumerate(lines, start=1):
-        match = re.match(r"^(\S+):(\d+)(\s.*)$", text)
-        if not match or text.startswith("#"):
-            out.append(text)
-            continue
-        line = int(match.group(2))
-        try:
-            new_line, _ = place_lines(sources, match.group(1), line, line)
-        except PlaceError as error:
-            problems.append(f"{path}:{number}: {error}")
-            out.append(text)
-            continue
-        moved += new_line != line
-        out.append(f"{match.group(1)}:{new_line}{match.group(3)}")
+        ranged = "last" in match.groupdict()
+        span = f"{new_first}-{new_last}" if ranged and (last or new_last != new_first) else str(new_first)
+        moved += span != (f"{first}-{last}" if last else first)
+        out.append(f"{match['path']}{match['sep']}{span}{match['rest']}")
     return out, moved
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--base", default="HEAD", help="git revision at which every anchor held")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--retired", default="dv/mutants/retired.tsv")
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--known-misses", default="dv/coverage/known_misses.txt")
     parser.add_argument("--check", action="store_true", help="change no file, and fail if an anchor must move")
     args = parser.parse_args()
-    sources = Sources(args.base)
-    problems = []
+    tree = Tree(args.base)
+    problems, kept, gone, moved = [], [], [], []
 
-    comments, columns, rows = read_tsv(args.table)
-    kept, gone, moved = [], [], []
-    for row in rows:
+    lines = TABLE.read_text().splitlines()
+    comments = [line for line in lines if line.startswith("#")]
+    body = [line.split("\t") for line in lines if line and not line.startswith("#")]
+    columns = body[0]
+    for row in (dict(zip(columns, fields)) for fields in body[1:]):
         try:
-            placed, outcome = place_row(sources, row)
+            placed, outcome = place_row(tree, row)
         except PlaceError as error:
             problems.append(f"{row['id']} {row['file']}:{row['line']}: {error}")
-            kept.append(row)
-            continue
+            placed, outcome = row, "kept"
         if outcome == "gone":
             gone.append(row)
+            print(f"retired {row['id']} {row['file']}:{row['line']}: text gone from every RTL file")
             continue
         if outcome == "moved":
-            moved.append(f"{row['id']} {row['file']}:{row['line']} -> {placed['file']}:{placed['line']}")
+            moved.append(row)
+            print(f"moved {row['id']} {row['file']}:{row['line']} -> {placed['line']}")
         kept.append(placed)
-
-    exclusions, excluded_moves = move_exclusions(sources, args.exclusions, problems)
-    misses, miss_moves = move_known_misses(sources, args.known_misses, problems)
-
-    for line in moved:
-        print(f"moved {line}")
-    for row in gone:
-        print(f"retired {row['id']} {row['file']}:{row['line']}: text gone from every RTL file")
-    print(f"{len(moved)} rows moved, {len(gone)} retired, {len(kept)} live; "
+    exclusions, excluded_moves = move_references(tree, EXCLUSIONS, EXCLUSION, problems)
+    misses, miss_moves = move_references(tree, KNOWN_MISSES, KNOWN_MISS, problems)
+    print(f"{len(moved)} rows moved, {len(gone)} retired, {len(kept)} live, "
           f"{excluded_moves} exclusions and {miss_moves} known misses moved")
+
+    for problem in problems:
+        print(f"cannot place {problem}", file=sys.stderr)
     if problems:
-        for problem in problems:
-            print(f"cannot place {problem}", file=sys.stderr)
         print("no file was changed", file=sys.stderr)
         return 1
     if args.check:
         if moved or gone or excluded_moves or miss_moves:
-            print("anchors are stale: run dv/mutants/reanchor.py", file=sys.stderr)
+            print("anchors are stale: run make reanchor", file=sys.stderr)
             return 1
         return 0
 
-    write_tsv(args.table, comments, columns, kept)
+    table = comments + ["\t".join(columns)] + ["\t".join(row[name] for name in columns) for row in kept]
+    TABLE.write_text("\n".join(table) + "\n")
     if gone:
-        retired = Path(args.retired)
-        old = retired.read_text().splitlines() if retired.exists() else [
-            RETIRED_HEADER, "\t".join(columns + ["reason"])]
-        retired.write_text("\n".join(old + ["\t".join(row[name] for name in columns) + "\tline gone"
-                                            for row in gone]) + "\n")
-    Path(args.exclusions).write_text("\n".join(exclusions) + "\n")
-    Path(args.known_misses).write_text("\n".join(misses) + "\n")
+        with RETIRED.open("a") as retired:
+            retired.writelines("\t".join([row[name] for name in columns] + ["line gone"]) + "\n" for row in gone)
+    EXCLUSIONS.write_text("\n".join(exclusions) + "\n")
+    KNOWN_MISSES.write_text("\n".join(misses) + "\n")
     return 0
 
 
