@@ -205,6 +205,8 @@ The three ordering proofs are unbounded, so at these sizes they hold across any 
 
 Each place must hold the fields of its reference job and continue the cursor where the place before it ended. The job count between m_llr and the job port stays within the harness's list (four jobs in the ingress harness, eight in the order harness, where the induction step found four too few), and the credits plus the admitted REs not yet out equal ``RE_CREDITS_P``.
 
+The walk from the job port to admission is written once, in ``formal/tgl_ingress_links.sv``, and both harnesses instantiate it. That module reaches RE ingress by hierarchical names through the instance ``u_ingress``, so each harness must give RE ingress that name.
+
 The cover tasks show two jobs of different layer counts meeting in the pipe:
 
 ==================  ==========================================================  =====

@@ -18,9 +18,9 @@ cover: smtbmc yices
 bmc: smtbmc yices
 
 [script]
-prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0
-cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
-bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
+prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_links.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0
+cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_links.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
+bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_credit_if.sv tgl_rsc_if.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_ingress_links.sv tgl_ingress_re_formal.sv --top tgl_ingress_re_formal -G CHECKS=0 -G INDUCTION=0
 prep -top tgl_ingress_re_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -44,4 +44,5 @@ rtl/tgl_rsc_if.sv
 rtl/tgl_fifo.sv
 rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
+formal/tgl_ingress_links.sv
 formal/tgl_ingress_re_formal.sv

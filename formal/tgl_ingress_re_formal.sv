@@ -117,7 +117,7 @@ module tgl_ingress_re_formal
       .RUN_DEPTH   (RUN_DEPTH),
       .ITER_EN     (ITER_EN),
       .RSC_JOBS    (RSC_JOBS)
-  ) u_dut (
+  ) u_ingress (
       .clk        (clk),
       .rst_n      (rst_n),
       .dp_reset   (dp_reset),
@@ -288,66 +288,41 @@ module tgl_ingress_re_formal
   end
 
   // ORDER INVARIANTS
-  // Induction needs every place between the job port and admission tied to its reference job: the
-  // offered job, the run generator, the queued runs, the binder, the RE FIFO and the admitted RE.
-  // The walk below visits them in RE order, and each place must continue where the one before
-  // ended. Runs carry no run number, so the harness keeps a shadow of each queued run's job and
-  // run number.
+  // Induction needs every place between the job port and admission tied to its reference job,
+  // which tgl_ingress_links walks in RE order.
   if (ORDER_CHECKS && INDUCTION) begin : g_order_links
     localparam int RUNS_MAX = MAX_PRB_COUNT * MAX_JOB_SYMBOLS;
-    localparam int ORD_W = $clog2(RUNS_MAX + 1);
-    localparam int RUN_SLOT_W = (RUN_DEPTH > 1) ? $clog2(RUN_DEPTH) : 1;
-    localparam int FIFO_PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
-    localparam int Y_W = MAX_PORTS * 2 * DATA_W;  // RE samples below the sideband in a FIFO entry
-    localparam int SB_W = $bits(re_sb_t);
-    localparam int QUEUED_W = $clog2(RUN_DEPTH) + 1;
 
-    logic [ORD_W-1:0]   gen_ord;  // runs of the generated job already listed
-    logic [AHEAD_W:0]   run_ref [RUN_DEPTH];
-    logic [ORD_W-1:0]   run_ord [RUN_DEPTH];
-    logic [AHEAD_W:0]   offered_ref;  // the job at the port
-    logic [ORD_W-1:0]   gen_done;
-    logic [QUEUED_W-1:0] queued;
+    tgl_ingress_links #(
+        .RUN_RES_P      (RUN_RES_P),
+        .MAX_PRB_COUNT  (MAX_PRB_COUNT),
+        .MAX_JOB_SYMBOLS(MAX_JOB_SYMBOLS),
+        .JOBS_AHEAD     (JOBS_AHEAD),
+        .FIFO_DEPTH     (FIFO_DEPTH),
+        .RUN_DEPTH      (RUN_DEPTH)
+    ) u_links (
+        .clk        (clk),
+        .checking   (checking),
+        .offer_q    (offer_q),
+        .job_desc   (job_desc),
+        .job_slot   (job_slot),
+        .job_count  (job_count),
+        .re_valid   (re.valid),
+        .re_sb      (re.sb),
+        .exp_slot   (exp_slot),
+        .exp_tag    (exp_tag),
+        .exp_count  (exp_count),
+        .exp_layers (exp_layers),
+        .exp_mod    (exp_mod),
+        .jobs_first (jobs_rd),
+        .jobs_wr    (jobs_wr),
+        .admit_job  (jobs_rd),
+        .admit_index(exp_index)
+    );
 
-    always_ff @(posedge clk) begin
-      if (u_dut.job_take) begin
-        gen_ord <= '0;
-      end else if (u_dut.gen_push) begin
-        gen_ord <= gen_ord + 1'b1;
-      end
-      if (u_dut.gen_push) begin
-        run_ref[u_dut.run_wr[RUN_SLOT_W-1:0]] <= jobs_wr - 1'b1;
-        run_ord[u_dut.run_wr[RUN_SLOT_W-1:0]] <= gen_ord;
-      end
-    end
-
-    assign offered_ref = jobs_wr - 1'b1;
-    assign gen_done = ORD_W'((SYM_W'(job_desc.symbols - 1'b1) - u_dut.gen_sym_left) * job_desc.prb_count
-        + (u_dut.gen_prb_span - u_dut.gen_prb_left));
-    assign queued = QUEUED_W'(u_dut.run_wr - u_dut.run_bind);
-
-    function automatic logic held_job(input logic [AHEAD_W:0] job_ref);
-      return (AHEAD_W + 1)'(job_ref - jobs_rd) < jobs_held;
-    endfunction
-
-    function automatic logic sb_matches(input re_sb_t sb, input logic [AHEAD_W:0] job_ref,
-                                        input logic [RE_IDX_W-1:0] index);
-      logic [AHEAD_W-1:0] entry;
-      entry = job_ref[AHEAD_W-1:0];
-      return held_job(job_ref) && sb.slot == exp_slot[entry] && sb.tag == exp_tag[entry]
-          && sb.layers == exp_layers[entry] && sb.modulation == exp_mod[entry] && sb.re_index == index
-          && index < RE_IDX_W'(exp_count[entry]) && sb.last_of_job == (index == RE_IDX_W'(exp_count[entry] - 1'b1));
-    endfunction
-
+    // Reference jobs
     always_comb begin
-      logic [AHEAD_W:0]    cursor_job;
-      logic [RE_IDX_W-1:0] cursor_index;
-      logic [ORD_W-1:0]    cursor_ord;
-      logic [AHEAD_W:0]    end_job;
-      logic [ORD_W-1:0]    end_ord;
-
       if (checking) begin
-        // Reference jobs
         for (int offset = 0; offset < JOBS_AHEAD; offset++) begin
           logic [AHEAD_W-1:0] entry;
           entry = jobs_rd[AHEAD_W-1:0] + AHEAD_W'(offset);
@@ -356,108 +331,6 @@ module tgl_ingress_re_formal
             assert (exp_count[entry] <= RE_COUNT_W'(RUNS_MAX * RUN_RES_P));
           end
         end
-        if (offer_q && job_desc.pass != PASS_RESCORE) begin
-          assert (jobs_held != '0);
-          assert (exp_slot[offered_ref[AHEAD_W-1:0]] == job_slot);
-          assert (exp_tag[offered_ref[AHEAD_W-1:0]] == job_desc.tag);
-          assert (exp_layers[offered_ref[AHEAD_W-1:0]] == job_desc.layers);
-          assert (exp_mod[offered_ref[AHEAD_W-1:0]] == job_desc.modulation);
-          assert (exp_count[offered_ref[AHEAD_W-1:0]] == job_count);
-        end
-
-        // Run generator
-        if (u_dut.gen_active) begin
-          assert (offer_q && job_desc.pass != PASS_RESCORE);
-          assert (u_dut.gen_job.slot == job_slot && u_dut.gen_job.tag == job_desc.tag);
-          assert (u_dut.gen_job.layers == job_desc.layers && u_dut.gen_job.modulation == job_desc.modulation);
-          assert (u_dut.gen_prb_span == job_desc.prb_count - 1'b1);
-          assert (u_dut.gen_prb_left <= u_dut.gen_prb_span);
-          assert (u_dut.gen_sym_left < job_desc.symbols);
-          assert (gen_ord == gen_done);
-          assert (u_dut.gen_first == (gen_ord == '0));
-          end_job = offered_ref;
-          end_ord = gen_ord;
-        end else if (offer_q && job_desc.pass != PASS_RESCORE) begin
-          end_job = offered_ref;
-          end_ord = '0;
-        end else begin
-          end_job = jobs_wr;
-          end_ord = '0;
-        end
-
-        // RE FIFO
-        assert (u_dut.u_fifo.count <= ($clog2(FIFO_DEPTH + 1))'(FIFO_DEPTH));
-        assert (FIFO_PTR_W'((u_dut.u_fifo.rd_ptr + u_dut.u_fifo.count) % FIFO_DEPTH) == u_dut.u_fifo.wr_ptr);
-
-        // Walk from the admitted RE to the generator
-        if (jobs_held != '0) assert (exp_index < RE_IDX_W'(exp_count[head]));
-        cursor_job = jobs_rd;
-        cursor_index = exp_index;
-        if (re.valid) begin
-          if (re.sb.last_of_job) begin
-            cursor_job = cursor_job + 1'b1;
-            cursor_index = '0;
-          end else begin
-            cursor_index = cursor_index + 1'b1;
-          end
-        end
-        for (int position = 0; position < FIFO_DEPTH; position++) begin
-          re_sb_t              sb;
-          logic [FIFO_PTR_W:0] slot;
-          slot = (FIFO_PTR_W + 1)'(u_dut.u_fifo.rd_ptr) + (FIFO_PTR_W + 1)'(position);
-          if (slot >= (FIFO_PTR_W + 1)'(FIFO_DEPTH)) slot = slot - (FIFO_PTR_W + 1)'(FIFO_DEPTH);
-          sb = re_sb_t'(u_dut.u_fifo.slots[slot[FIFO_PTR_W-1:0]][Y_W+:SB_W]);
-          if (($clog2(FIFO_DEPTH + 1))'(position) < u_dut.u_fifo.count) begin
-            assert (sb_matches(sb, cursor_job, cursor_index));
-            if (sb.last_of_job) begin
-              cursor_job = cursor_job + 1'b1;
-              cursor_index = '0;
-            end else begin
-              cursor_index = cursor_index + 1'b1;
-            end
-          end
-        end
-
-        // Binder and queued runs
-        assert (queued <= QUEUED_W'(RUN_DEPTH));
-        if (queued == '0) begin
-          assert (u_dut.bind_sc == '0);
-          assert (cursor_job == end_job && cursor_index == RE_IDX_W'(end_ord) * RE_IDX_W'(RUN_RES_P));
-        end else begin
-          logic [RUN_SLOT_W-1:0] slot;
-          slot = u_dut.run_bind[RUN_SLOT_W-1:0];
-          assert (run_ref[slot] == cursor_job);
-          assert (cursor_index == RE_IDX_W'(run_ord[slot]) * RE_IDX_W'(RUN_RES_P) + RE_IDX_W'(u_dut.bind_sc));
-          if (!(u_dut.runs[slot].first_of_job && u_dut.bind_sc == '0)) begin
-            assert (u_dut.bind_index == cursor_index);
-          end
-        end
-        cursor_ord = '0;
-        for (int position = 0; position < RUN_DEPTH; position++) begin
-          logic [RUN_SLOT_W-1:0] slot;
-          logic [AHEAD_W-1:0]    entry;
-          slot = u_dut.run_bind[RUN_SLOT_W-1:0] + RUN_SLOT_W'(position);
-          entry = run_ref[slot][AHEAD_W-1:0];
-          if (QUEUED_W'(position) < queued) begin
-            if (position != 0) assert (run_ref[slot] == cursor_job && run_ord[slot] == cursor_ord);
-            assert (held_job(run_ref[slot]));
-            assert (u_dut.runs[slot].slot == exp_slot[entry] && u_dut.runs[slot].tag == exp_tag[entry]);
-            assert (u_dut.runs[slot].layers == exp_layers[entry]);
-            assert (u_dut.runs[slot].modulation == exp_mod[entry]);
-            assert (u_dut.runs[slot].first_of_job == (run_ord[slot] == '0));
-            assert ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) <= RE_IDX_W'(exp_count[entry]));
-            assert (u_dut.runs[slot].last_of_job
-                    == ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) == RE_IDX_W'(exp_count[entry])));
-            if (u_dut.runs[slot].last_of_job) begin
-              cursor_job = run_ref[slot] + 1'b1;
-              cursor_ord = '0;
-            end else begin
-              cursor_job = run_ref[slot];
-              cursor_ord = run_ord[slot] + 1'b1;
-            end
-          end
-        end
-        if (queued != '0) assert (cursor_job == end_job && cursor_ord == end_ord);
       end
     end
   end
@@ -496,7 +369,7 @@ module tgl_ingress_re_formal
 
   assign ranges_held = ranges_wr - ranges_rd;
   assign store_wraps = (WIN_W + 1)'(job_desc.win_base) + (WIN_W + 1)'(job_count) > (WIN_W + 1)'(WINDOW_RES);
-  assign store_take = ITER_EN && u_dut.job_take && job_desc.pass == PASS_STORE;
+  assign store_take = ITER_EN && u_ingress.job_take && job_desc.pass == PASS_STORE;
 
   // Every address of the job is tried against every held range.
   always_comb begin
@@ -549,22 +422,22 @@ module tgl_ingress_re_formal
 
     always_comb begin
       if (checking) begin
-        assert (u_dut.u_rsc.g_iter.range_wr == ranges_wr[RSC_PTR_W-1:0]);
-        assert (u_dut.u_rsc.g_iter.range_rd == ranges_rd[RSC_PTR_W-1:0]);
-        assert (u_dut.u_rsc.g_iter.range_count == ranges_held);
-        assert (u_dut.u_rsc.g_iter.store_total == store_sum);
+        assert (u_ingress.u_rsc.g_iter.range_wr == ranges_wr[RSC_PTR_W-1:0]);
+        assert (u_ingress.u_rsc.g_iter.range_rd == ranges_rd[RSC_PTR_W-1:0]);
+        assert (u_ingress.u_rsc.g_iter.range_count == ranges_held);
+        assert (u_ingress.u_rsc.g_iter.store_total == store_sum);
         for (int slot = 0; slot < RSC_JOBS; slot++) begin
           if ((RSC_PTR_W + 1)'(slot_ahead[slot]) < ranges_held) begin
-            assert (u_dut.u_rsc.g_iter.ranges[slot].first == range_first[slot]);
-            assert (u_dut.u_rsc.g_iter.ranges[slot].count == (WIN_W + 1)'(range_count[slot]));
+            assert (u_ingress.u_rsc.g_iter.ranges[slot].first == range_first[slot]);
+            assert (u_ingress.u_rsc.g_iter.ranges[slot].count == (WIN_W + 1)'(range_count[slot]));
           end
         end
-        if (u_dut.u_rsc.g_iter.count_valid) begin
-          assert (offer_q && u_dut.u_rsc.g_iter.count_q == RE_IDX_W'(job_count));
+        if (u_ingress.u_rsc.g_iter.count_valid) begin
+          assert (offer_q && u_ingress.u_rsc.g_iter.count_q == RE_IDX_W'(job_count));
         end
-        if (u_dut.u_rsc.g_iter.check_valid) begin
-          assert (u_dut.u_rsc.g_iter.count_valid);
-          assert (!store_meets || u_dut.u_rsc.g_iter.overlap_q);
+        if (u_ingress.u_rsc.g_iter.check_valid) begin
+          assert (u_ingress.u_rsc.g_iter.count_valid);
+          assert (!store_meets || u_ingress.u_rsc.g_iter.overlap_q);
         end
       end
     end

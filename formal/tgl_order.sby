@@ -18,9 +18,9 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal
-cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
-bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
+prove: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_ingress_links.sv tgl_order_formal.sv --top tgl_order_formal
+cover: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_ingress_links.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
+bmc: read_slang tgl_pkg.sv tgl_job_if.sv tgl_ctx_re_if.sv tgl_re_if.sv tgl_res_if.sv tgl_credit_if.sv tgl_ctl_if.sv tgl_evt_if.sv tgl_rsc_if.sv tgl_iter_res_if.sv tgl_ram_sp.sv tgl_fifo.sv tgl_ingress_re_rsc.sv tgl_ingress_re.sv tgl_egress.sv tgl_ingress_links.sv tgl_order_formal.sv --top tgl_order_formal -G INDUCTION=0
 prep -top tgl_order_formal
 # Cut every bit outside the cone of the checks, because the solver otherwise carries the unread datapath.
 flatten
@@ -50,4 +50,5 @@ rtl/tgl_fifo.sv
 rtl/tgl_ingress_re_rsc.sv
 rtl/tgl_ingress_re.sv
 rtl/tgl_egress.sv
+formal/tgl_ingress_links.sv
 formal/tgl_order_formal.sv

@@ -353,75 +353,48 @@ module tgl_order_formal
   endfunction
 
   // ORDER INVARIANTS
-  // Induction needs every place of an RE tied to the reference, in RE order. Before admission the
-  // walk visits the offered job, the run generator, the queued runs, the binder, the RE FIFO and
-  // the admitted RE, as in the ingress harness. After admission it visits the output register, the
-  // hold register, the buffer read in flight, the result buffer, the input register of egress and
-  // the detection pipeline, each tied to its admission slot. Runs carry no run number, so the
-  // harness keeps a shadow of each queued run's job and run number.
+  // Induction needs every place of an RE tied to the reference, in RE order. Up to admission the
+  // places are walked by tgl_ingress_links, as in the ingress harness. After admission the walk
+  // below visits the output register, the hold register, the buffer read in flight, the result
+  // buffer, the input register of egress and the detection pipeline, each tied to its admission slot.
   if (INDUCTION) begin : g_links
     localparam int RUNS_MAX = MAX_PRB_COUNT * MAX_JOB_SYMBOLS;
-    localparam int ORD_W = $clog2(RUNS_MAX + 1);
-    localparam int RUN_SLOT_W = (RUN_DEPTH > 1) ? $clog2(RUN_DEPTH) : 1;
-    localparam int FIFO_PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
-    localparam int Y_W = MAX_PORTS * 2 * DATA_W;  // RE samples below the sideband in a FIFO entry
-    localparam int SB_W = $bits(re_sb_t);
-    localparam int QUEUED_W = $clog2(RUN_DEPTH) + 1;
     localparam int BUF_PTR_W = $clog2(RE_CREDITS_P);  // result buffer slots of egress
 
-    logic [ORD_W-1:0]    gen_ord;  // runs of the generated job already listed
-    logic [AHEAD_W:0]    run_ref [RUN_DEPTH];
-    logic [ORD_W-1:0]    run_ord [RUN_DEPTH];
-    logic [AHEAD_W:0]    offered_ref;  // the job at the port
-    logic [ORD_W-1:0]    gen_done;
-    logic [QUEUED_W-1:0] queued;
-    logic [AHEAD_W:0]    jobs_held;
+    logic [AHEAD_W:0] jobs_held;
 
-    always_ff @(posedge clk) begin
-      if (u_ingress.job_take) begin
-        gen_ord <= '0;
-      end else if (u_ingress.gen_push) begin
-        gen_ord <= gen_ord + 1'b1;
-      end
-      if (u_ingress.gen_push) begin
-        run_ref[u_ingress.run_wr[RUN_SLOT_W-1:0]] <= jobs_wr - 1'b1;
-        run_ord[u_ingress.run_wr[RUN_SLOT_W-1:0]] <= gen_ord;
-      end
-    end
-
-    assign offered_ref = jobs_wr - 1'b1;
     assign jobs_held = jobs_wr - jobs_out;
-    assign gen_done = ORD_W'((SYM_W'(job_desc.symbols - 1'b1) - u_ingress.gen_sym_left) * job_desc.prb_count
-        + (u_ingress.gen_prb_span - u_ingress.gen_prb_left));
-    assign queued = QUEUED_W'(u_ingress.run_wr - u_ingress.run_bind);
 
-    function automatic logic held_job(input logic [AHEAD_W:0] job_ref);
-      return (AHEAD_W + 1)'(job_ref - jobs_out) < jobs_held;
-    endfunction
+    tgl_ingress_links #(
+        .RUN_RES_P      (RUN_RES_P),
+        .MAX_PRB_COUNT  (MAX_PRB_COUNT),
+        .MAX_JOB_SYMBOLS(MAX_JOB_SYMBOLS),
+        .JOBS_AHEAD     (JOBS_AHEAD),
+        .FIFO_DEPTH     (FIFO_DEPTH),
+        .RUN_DEPTH      (RUN_DEPTH)
+    ) u_links (
+        .clk        (clk),
+        .checking   (checking),
+        .offer_q    (offer_q),
+        .job_desc   (job_desc),
+        .job_slot   (job_slot),
+        .job_count  (job_count),
+        .re_valid   (re.valid),
+        .re_sb      (re.sb),
+        .exp_slot   (job_exp_slot),
+        .exp_tag    (job_exp_tag),
+        .exp_count  (job_exp_count),
+        .exp_layers (job_exp_layers),
+        .exp_mod    (job_exp_mod),
+        .jobs_first (jobs_out),
+        .jobs_wr    (jobs_wr),
+        .admit_job  (jobs_in),
+        .admit_index(exp_index)
+    );
 
-    function automatic logic is_last(input logic [AHEAD_W:0] job_ref, input logic [RE_IDX_W-1:0] index);
-      return index == RE_IDX_W'(job_exp_count[job_ref[AHEAD_W-1:0]] - 1'b1);
-    endfunction
-
-    function automatic logic sb_matches(input re_sb_t sb, input logic [AHEAD_W:0] job_ref,
-                                        input logic [RE_IDX_W-1:0] index);
-      logic [AHEAD_W-1:0] entry;
-      entry = job_ref[AHEAD_W-1:0];
-      return held_job(job_ref) && sb.slot == job_exp_slot[entry] && sb.tag == job_exp_tag[entry]
-          && sb.layers == job_exp_layers[entry] && sb.modulation == job_exp_mod[entry] && sb.re_index == index
-          && index < RE_IDX_W'(job_exp_count[entry]) && sb.last_of_job == is_last(job_ref, index);
-    endfunction
-
-    // Before admission
+    // Reference jobs
     always_comb begin
-      logic [AHEAD_W:0]    cursor_job;
-      logic [RE_IDX_W-1:0] cursor_index;
-      logic [ORD_W-1:0]    cursor_ord;
-      logic [AHEAD_W:0]    end_job;
-      logic [ORD_W-1:0]    end_ord;
-
       if (checking) begin
-        // Reference jobs
         assert (jobs_held <= (AHEAD_W + 1)'(JOBS_AHEAD));
         assert ((AHEAD_W + 1)'(jobs_in - jobs_out) <= jobs_held);
         for (int offset = 0; offset < JOBS_AHEAD; offset++) begin
@@ -433,110 +406,6 @@ module tgl_order_formal
             assert (job_exp_layers[entry] != '0 && job_exp_layers[entry] <= LAYER_W'(MAX_LAYERS));
           end
         end
-        if (offer_q && job_desc.pass != PASS_RESCORE) begin
-          assert (jobs_held != '0);
-          assert (job_exp_slot[offered_ref[AHEAD_W-1:0]] == job_slot);
-          assert (job_exp_tag[offered_ref[AHEAD_W-1:0]] == job_desc.tag);
-          assert (job_exp_layers[offered_ref[AHEAD_W-1:0]] == job_desc.layers);
-          assert (job_exp_mod[offered_ref[AHEAD_W-1:0]] == job_desc.modulation);
-          assert (job_exp_count[offered_ref[AHEAD_W-1:0]] == job_count);
-        end
-
-        // Run generator
-        if (u_ingress.gen_active) begin
-          assert (offer_q && job_desc.pass != PASS_RESCORE);
-          assert (u_ingress.gen_job.slot == job_slot && u_ingress.gen_job.tag == job_desc.tag);
-          assert (u_ingress.gen_job.layers == job_desc.layers);
-          assert (u_ingress.gen_job.modulation == job_desc.modulation);
-          assert (u_ingress.gen_prb_span == job_desc.prb_count - 1'b1);
-          assert (u_ingress.gen_prb_left <= u_ingress.gen_prb_span);
-          assert (u_ingress.gen_sym_left < job_desc.symbols);
-          assert (gen_ord == gen_done);
-          assert (u_ingress.gen_first == (gen_ord == '0));
-          end_job = offered_ref;
-          end_ord = gen_ord;
-        end else if (offer_q && job_desc.pass != PASS_RESCORE) begin
-          end_job = offered_ref;
-          end_ord = '0;
-        end else begin
-          end_job = jobs_wr;
-          end_ord = '0;
-        end
-
-        // RE FIFO
-        assert (u_ingress.u_fifo.count <= ($clog2(FIFO_DEPTH + 1))'(FIFO_DEPTH));
-        assert (FIFO_PTR_W'((u_ingress.u_fifo.rd_ptr + u_ingress.u_fifo.count) % FIFO_DEPTH)
-                == u_ingress.u_fifo.wr_ptr);
-
-        // Walk from the admitted RE to the generator
-        if (jobs_in != jobs_wr) assert (exp_index < RE_IDX_W'(job_exp_count[in_job]));
-        cursor_job = jobs_in;
-        cursor_index = exp_index;
-        if (re.valid) begin
-          if (re.sb.last_of_job) begin
-            cursor_job = cursor_job + 1'b1;
-            cursor_index = '0;
-          end else begin
-            cursor_index = cursor_index + 1'b1;
-          end
-        end
-        for (int position = 0; position < FIFO_DEPTH; position++) begin
-          re_sb_t              sb;
-          logic [FIFO_PTR_W:0] slot;
-          slot = (FIFO_PTR_W + 1)'(u_ingress.u_fifo.rd_ptr) + (FIFO_PTR_W + 1)'(position);
-          if (slot >= (FIFO_PTR_W + 1)'(FIFO_DEPTH)) slot = slot - (FIFO_PTR_W + 1)'(FIFO_DEPTH);
-          sb = re_sb_t'(u_ingress.u_fifo.slots[slot[FIFO_PTR_W-1:0]][Y_W+:SB_W]);
-          if (($clog2(FIFO_DEPTH + 1))'(position) < u_ingress.u_fifo.count) begin
-            assert (sb_matches(sb, cursor_job, cursor_index));
-            if (sb.last_of_job) begin
-              cursor_job = cursor_job + 1'b1;
-              cursor_index = '0;
-            end else begin
-              cursor_index = cursor_index + 1'b1;
-            end
-          end
-        end
-
-        // Binder and queued runs
-        assert (queued <= QUEUED_W'(RUN_DEPTH));
-        if (queued == '0) begin
-          assert (u_ingress.bind_sc == '0);
-          assert (cursor_job == end_job && cursor_index == RE_IDX_W'(end_ord) * RE_IDX_W'(RUN_RES_P));
-        end else begin
-          logic [RUN_SLOT_W-1:0] slot;
-          slot = u_ingress.run_bind[RUN_SLOT_W-1:0];
-          assert (run_ref[slot] == cursor_job);
-          assert (cursor_index == RE_IDX_W'(run_ord[slot]) * RE_IDX_W'(RUN_RES_P) + RE_IDX_W'(u_ingress.bind_sc));
-          if (!(u_ingress.runs[slot].first_of_job && u_ingress.bind_sc == '0)) begin
-            assert (u_ingress.bind_index == cursor_index);
-          end
-        end
-        cursor_ord = '0;
-        for (int position = 0; position < RUN_DEPTH; position++) begin
-          logic [RUN_SLOT_W-1:0] slot;
-          logic [AHEAD_W-1:0]    entry;
-          slot = u_ingress.run_bind[RUN_SLOT_W-1:0] + RUN_SLOT_W'(position);
-          entry = run_ref[slot][AHEAD_W-1:0];
-          if (QUEUED_W'(position) < queued) begin
-            if (position != 0) assert (run_ref[slot] == cursor_job && run_ord[slot] == cursor_ord);
-            assert (held_job(run_ref[slot]));
-            assert (u_ingress.runs[slot].slot == job_exp_slot[entry] && u_ingress.runs[slot].tag == job_exp_tag[entry]);
-            assert (u_ingress.runs[slot].layers == job_exp_layers[entry]);
-            assert (u_ingress.runs[slot].modulation == job_exp_mod[entry]);
-            assert (u_ingress.runs[slot].first_of_job == (run_ord[slot] == '0));
-            assert ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) <= RE_IDX_W'(job_exp_count[entry]));
-            assert (u_ingress.runs[slot].last_of_job
-                    == ((RE_IDX_W'(run_ord[slot]) + 1'b1) * RE_IDX_W'(RUN_RES_P) == RE_IDX_W'(job_exp_count[entry])));
-            if (u_ingress.runs[slot].last_of_job) begin
-              cursor_job = run_ref[slot] + 1'b1;
-              cursor_ord = '0;
-            end else begin
-              cursor_job = run_ref[slot];
-              cursor_ord = run_ord[slot] + 1'b1;
-            end
-          end
-        end
-        if (queued != '0) assert (cursor_job == end_job && cursor_ord == end_ord);
       end
     end
 
@@ -579,7 +448,7 @@ module tgl_order_formal
       logic [PTR_W-1:0] slot;
       slot = adm_slot(distance);
       return distance < held && tag == job_exp_tag[adm_job[slot][AHEAD_W-1:0]]
-          && last == is_last(adm_job[slot], adm_index[slot]) && bytes == adm_bytes[slot] && !rescore;
+          && last == u_links.is_last(adm_job[slot], adm_index[slot]) && bytes == adm_bytes[slot] && !rescore;
     endfunction
 
     always_comb begin
@@ -599,16 +468,12 @@ module tgl_order_formal
           slot = adm_slot((PTR_W + 1)'(position));
           if ((PTR_W + 1)'(position) < held) begin
             assert (adm_job[slot] == cursor_job && adm_index[slot] == cursor_index);
-            assert (held_job(cursor_job) && cursor_index < RE_IDX_W'(job_exp_count[cursor_job[AHEAD_W-1:0]]));
+            assert (u_links.held_job(cursor_job) && cursor_index < RE_IDX_W'(job_exp_count[cursor_job[AHEAD_W-1:0]]));
             assert (adm_bytes[slot] == re_bytes(job_exp_layers[cursor_job[AHEAD_W-1:0]],
                                                 job_exp_mod[cursor_job[AHEAD_W-1:0]]));
             assert (adm_layers[slot] == job_exp_layers[cursor_job[AHEAD_W-1:0]]);
-            if (is_last(cursor_job, cursor_index)) begin
-              cursor_job = cursor_job + 1'b1;
-              cursor_index = '0;
-            end else begin
-              cursor_index = cursor_index + 1'b1;
-            end
+            {cursor_job, cursor_index} = u_links.next_re(cursor_job, cursor_index,
+                                                         u_links.is_last(cursor_job, cursor_index));
           end
         end
         assert (cursor_job == jobs_in && cursor_index == exp_index);
@@ -628,7 +493,7 @@ module tgl_order_formal
             distance = distance - 1'b1;
             slot = adm_slot(distance);
             assert (pipe_sb[stage].tag == job_exp_tag[adm_job[slot][AHEAD_W-1:0]]);
-            assert (pipe_sb[stage].last_of_job == is_last(adm_job[slot], adm_index[slot]));
+            assert (pipe_sb[stage].last_of_job == u_links.is_last(adm_job[slot], adm_index[slot]));
             assert (pipe_sb[stage].erasure == adm_erasure[slot]);
             assert (pipe_sb[stage].layers == adm_layers[slot]);
             assert (pipe_sb[stage].modulation == job_exp_mod[adm_job[slot][AHEAD_W-1:0]]);
