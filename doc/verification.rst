@@ -222,6 +222,21 @@ order               last m_llr beat of a second job whose layer count differs   
 
 The ingress_order_iter proof reaches the same steps as ingress_order. The cover depths are 40 for the ingress proofs and 44 for the order proof. The base cases of the prove tasks are only 6 and 3 cycles deep, so each of the three also has a ``bmc`` task to the cover depth, which ``make formal-mutants`` runs to get the planted fault's counterexample. The cover and bmc tasks leave the invariants out (``INDUCTION = 0``), which only shortens their runs.
 
+The six proofs that read the ingress harness or ``tgl_ingress_links`` were run again at 495f8ca with ``make formal-NAME``, at most two side by side on a loaded machine, and ``make formal-mutants`` ran at the same commit. Every task passed and every cover was reached at the steps above:
+
+==================  =======================  ======
+Proof               Result                   Time
+==================  =======================  ======
+order               prove PASS, cover PASS   390 s
+ingress_order       prove PASS, cover PASS   197 s
+ingress_order_iter  prove PASS, cover PASS   143 s
+ingress_iter        prove PASS, cover PASS   119 s
+ingress_re          prove PASS, cover PASS   26 s
+ingress_re_iter     prove PASS, cover PASS   94 s
+==================  =======================  ======
+
+``make formal-mutants`` failed each of the nine proofs on its planted fault (11 of 11 faults, 987 s). Its bmc tasks leave ``tgl_ingress_links`` out, so no planted fault reaches the shared walk. In copies of the two harnesses with the walk's checks switched off, the induction steps of ingress_order and order fail, so both proofs rest on the walk.
+
 Mutants
 -------
 
