@@ -205,6 +205,8 @@ The three ordering proofs are unbounded, so at these sizes they hold across any 
 
 Each place must hold the fields of its reference job and continue the cursor where the place before it ended. The job count between m_llr and the job port stays within the harness's list (four jobs in the ingress harness, eight in the order harness, where the induction step found four too few), and the credits plus the admitted REs not yet out equal ``RE_CREDITS_P``.
 
+The walk from the job port to admission is written once, in ``formal/tgl_ingress_links.sv``, and both harnesses instantiate it. That module reaches RE ingress by hierarchical names through the instance ``u_ingress``, so each harness must give RE ingress that name.
+
 The cover tasks show two jobs of different layer counts meeting in the pipe:
 
 ==================  ==========================================================  =====
@@ -219,6 +221,21 @@ order               last m_llr beat of a second job whose layer count differs   
 ==================  ==========================================================  =====
 
 The ingress_order_iter proof reaches the same steps as ingress_order. The cover depths are 40 for the ingress proofs and 44 for the order proof. The base cases of the prove tasks are only 6 and 3 cycles deep, so each of the three also has a ``bmc`` task to the cover depth, which ``make formal-mutants`` runs to get the planted fault's counterexample. The cover and bmc tasks leave the invariants out (``INDUCTION = 0``), which only shortens their runs.
+
+The six proofs that read the ingress harness or ``tgl_ingress_links`` were run again at 495f8ca with ``make formal-NAME``, at most two side by side on a loaded machine, and ``make formal-mutants`` ran at the same commit. Every task passed and every cover was reached at the steps above:
+
+==================  =======================  ======
+Proof               Result                   Time
+==================  =======================  ======
+order               prove PASS, cover PASS   390 s
+ingress_order       prove PASS, cover PASS   197 s
+ingress_order_iter  prove PASS, cover PASS   143 s
+ingress_iter        prove PASS, cover PASS   119 s
+ingress_re          prove PASS, cover PASS   26 s
+ingress_re_iter     prove PASS, cover PASS   94 s
+==================  =======================  ======
+
+``make formal-mutants`` failed each of the nine proofs on its planted fault (11 of 11 faults, 987 s). Its bmc tasks leave ``tgl_ingress_links`` out, so no planted fault reaches the shared walk. In copies of the two harnesses with the walk's checks switched off, the induction steps of ingress_order and order fail, so both proofs rest on the walk.
 
 Mutants
 -------
@@ -239,7 +256,7 @@ A mutant row names its file, line and old text, and the coverage lists name file
 
    make reanchor REANCHOR_BASE=<revision at which every anchor held>
 
-The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. A reference that did not hold at the base is placed only where its text is unique. Otherwise the step stops, and it can be run again with the base set to a commit at which that reference held. The step finds every statement by its code with whitespace removed, so a re-wrapped statement is followed to its new line, and a mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and the step refuses to guess when their number changed. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Anything else that cannot be placed (an ambiguous row, an exclusion or a known miss whose code is gone) stops the step with a message per reference, and no file is written. ``make anchors-check`` runs the same search and fails if any anchor would move. Both targets first run the step's own tests (``dv/mutants/test_reanchor.py``).
+The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. The step finds every statement by its code without comments and whitespace, so a re-wrapped statement is followed to its new line. A mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and a reference that did not hold at the base is placed only where its text is unique. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Any other reference that cannot be placed stops the step before it writes a file, for example an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. ``make anchors-check`` runs the same search and fails if any anchor would move.
 
 Coverage
 --------
