@@ -26,14 +26,17 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
 
 # CONTEXT READBACK
-# Every build reads whole contexts back, because T, T^-1 and the reduction status read differently without the
-# reduction. The build without it also reads during detection, because the context store loads no transform
-# memory there. Reads of BUSY and refilled contexts, and CTX_DATA reads raced by CTX_ADDR writes, run on the
-# full build only.
+# Every build runs every readback test, because T, T^-1 and the reduction status read differently without the
+# reduction, and the context store loads no transform memory there.
 TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readback_race
-TB_READBACK_full := $(TB_READBACK_CASES)
-TB_READBACK_nolr := ctx_readback ctx_readback_loads
-TB_READBACK_noiter := ctx_readback
+
+# WHAT EACH REDUCED BUILD CHANGES
+# Without reduction the search runs on the sorted QR alone, so that build also runs the corner cases of
+# detection, heavy backpressure and its own rate. Without the iterative pass the output path has no rescore
+# jobs to merge, so that build also runs the drain, credit and framing tests of the output.
+TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_modulations \
+  random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput
+TB_NOITER_TESTS := ch_late_last re_early_last_split soft_reset_hold credits_full
 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
@@ -41,9 +44,9 @@ TB_READBACK_noiter := ctx_readback
 KNOWN_FAILING +=
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
-TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_full) throughput_full
-TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_ITER_CASES) $(TB_READBACK_nolr)
-TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_LR_TESTS) $(TB_READBACK_noiter) throughput
+TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) throughput_full
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_NOITER_TESTS) $(TB_LR_TESTS) $(TB_READBACK_CASES) throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
