@@ -38,15 +38,22 @@ TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_laye
   random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput
 TB_NOITER_TESTS := ch_late_last re_early_last_split soft_reset_hold credits_full
 
+# EVERY BUILD
+# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN and a reset of two cycles in mid-traffic
+# (irq_errors is written in the testbench around its own case).
+TB_EVERY_BUILD_TESTS := status_waits counters hard_reset_short irq_errors
+
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
 # known issue of the README.
 KNOWN_FAILING +=
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
-TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) throughput_full
-TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES)
-TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_NOITER_TESTS) $(TB_LR_TESTS) $(TB_READBACK_CASES) throughput
+TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \
+  throughput_full
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_NOITER_TESTS) $(TB_LR_TESTS) $(TB_READBACK_CASES) \
+  throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
@@ -95,7 +102,7 @@ run-top_%:
 	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
 
 TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced \
-  $(TB_READBACK_CASES) $(TB_LOAD_TESTS)
+  $(TB_READBACK_CASES) $(TB_LOAD_TESTS) $(TB_EVERY_BUILD_TESTS)
 $(foreach test,$(TB_CASE_TESTS),\
   $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
   $(foreach build,$(BUILD_NAMES),\
@@ -103,7 +110,7 @@ $(foreach test,$(TB_CASE_TESTS),\
 
 .PHONY: tb-cases tb-verilator throughput-carrier
 tb-cases: $(foreach build,$(BUILDS),$(patsubst %,$(call tb_case_out,$(build))/%/host.txt,\
-  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES) $(TB_READBACK_CASES),$(TOP_TESTS_$(build)))))
+  $(filter $(TB_CASES) $(TB_LR_CASES) $(TB_ITER_CASES) $(TB_READBACK_CASES) $(TB_EVERY_BUILD_TESTS),$(TOP_TESTS_$(build)))))
 
 # FULL CARRIER
 # Two slots at 273 PRBs with a matrix every 336 cycles. The run is too long for CI.

@@ -21,6 +21,8 @@ class tb_env;
   bit stale_before_soft_reset;
   bit extra_backpressure;
   bit check_apr_wait;  // STATUS must show a rescore job waiting on s_apr
+  bit check_irq;  // every read of ERROR by the script also checks irq against the enables
+  logic [31:0] irq_error_enable;
   job_cg job_coverage = new();
   real throughput_mres;
   int ch_matrix_period;  // release one matrix per this many cycles, 0 for no pacing
@@ -407,6 +409,57 @@ class tb_env;
     if (response !== RESP_OKAY) fail($sformatf("read of 0x%03h answered %b", address, response));
     if ((data & mask) !== (expected & mask))
       fail($sformatf("read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", address, data, expected, mask));
+    if (check_irq && address == REG_ERROR) error_irq(data);
+  endtask
+
+  // IRQ FROM ERROR BITS
+  // The script reads ERROR once its phase is done, so no bit changes until its next write. EVENT raises no irq
+  // here because its enable stays clear while the script runs.
+  task automatic error_irq(logic [31:0] error);
+    bit wanted = (error & irq_error_enable) != 0;
+    repeat (2) @(posedge sys.clk);
+    if (sys.irq !== wanted)
+      fail($sformatf("irq %0b with ERROR 0x%03h and IRQ_ERR_EN 0x%03h, expected %0b", sys.irq, error[11:0],
+                     irq_error_enable[11:0], wanted));
+    else note($sformatf("irq %0b with ERROR 0x%03h and IRQ_ERR_EN 0x%03h", sys.irq, error[11:0],
+                        irq_error_enable[11:0]));
+  endtask
+
+  // Waits until the last beat of the given job of the phase has left m_llr.
+  task automatic wait_job(int job, longint timeout = 100000);
+    longint cycles_start = sys.cycle;
+    while (!scoreboard.job_last_cycle.exists(job)) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("job %0d of phase %0d has not left m_llr after %0d cycles", job, phase, timeout));
+        return;
+      end
+    end
+  endtask
+
+  // WAIT STATUS
+  // Polls STATUS until the oldest job waits on the given stream or resource, and with steady set requires the
+  // next reads to agree, for a wait that the script holds.
+  task automatic status_wait(int wanted, bit steady, int timeout = 20000);
+    logic [31:0] status;
+    longint cycles_start = sys.cycle;
+    forever begin
+      host.status(status);
+      if (int'(status[6:4]) == wanted) break;
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("STATUS waits on %0d after %0d cycles, expected %0d", status[6:4], timeout, wanted));
+        return;
+      end
+    end
+    note($sformatf("STATUS 0x%08h at cycle %0d", status, host.last_r_cycle));
+    if (!steady) return;
+    repeat (3) begin
+      repeat (20) @(posedge sys.clk);
+      host.status(status);
+      if (int'(status[6:4]) != wanted)
+        fail($sformatf("STATUS waits on %0d at cycle %0d while the script holds the wait on %0d", status[6:4],
+                       host.last_r_cycle, wanted));
+    end
   endtask
 
   task automatic start_phase(int number, bit in_reset = 0);
@@ -639,6 +692,10 @@ class tb_env;
           end
         end
         "EARLY": early_next = 1;
+        "HOLD_LLR": sink.hold_forced = 1;
+        "RELEASE_LLR": sink.hold_forced = 0;
+        "STATUS_WAIT": status_wait(int'(command.arg0), command.arg1 != 0);
+        "WAIT_JOB": wait_job(int'(command.arg0));
         "STALL": stall_inputs(int'(command.arg0));
         "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
         "SLOT", "HOLD_CH", "HOLD_RE", "RELEASE_CH", "RELEASE_RE", "CTX", "CTX_READY", "CTX_STATE", "CTX_WATCH",

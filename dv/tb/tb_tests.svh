@@ -26,6 +26,7 @@ class tb_tests;
       "prep_paced": prep_paced();
       "prep_loaded": prep_loaded();
       "credits_full": credits_full();
+      "irq_errors": irq_errors();
       "iter_status_wait": begin
         env.check_apr_wait = 1;
         script("iter_status_wait");
@@ -123,6 +124,15 @@ class tb_tests;
       env.sink.hold_forced = 0;
       repeat (2000) @(posedge env.sys.clk);
     end
+  endtask
+
+  // IRQ FROM ERRORS
+  // Every ERROR bit is enabled but CH_LATE_LAST, so a phase that sets only that bit must leave irq low.
+  task automatic irq_errors();
+    env.irq_error_enable = 32'hFFF & ~(32'(1) << ERR_CH_LATE_LAST);
+    host.write_check(REG_IRQ_ERR_EN, env.irq_error_enable);
+    env.check_irq = 1;
+    script("irq_errors");
   endtask
 
   // WAIT STATUS

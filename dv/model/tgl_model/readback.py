@@ -13,6 +13,8 @@ NO_TAG = 0xFFFFFFFF
 NEVER_OWNED = 0xFFFFFFFE  # owner slot 0, a context without an owner since reset
 RACE_PAIRS = (((FIELD_Q, 0), (FIELD_ROT, 16)), ((FIELD_TREE, 15), (FIELD_Q, 255)), ((FIELD_LLR, 1), (FIELD_TREE, 31)))
 STREAM_NAMES = {"s_ch": "CH", "s_re": "RE"}
+# STATUS[6:4], what the oldest job waits on
+WAITS = {"nothing": 0, "s_ch": 1, "s_re": 2, "s_apr": 3, "context": 4, "m_llr": 5}
 
 
 def ctx_addr(bank, prb, field=0, word=0):
@@ -157,12 +159,27 @@ class Plan:
         out = []
         for step in steps:
             keys = set(step)
-            if "hold" in step:
+            if step.get("hold") == "m_llr":
+                out.append("HOLD_LLR")
+            elif step.get("release") == "m_llr":
+                out.append("RELEASE_LLR")
+            elif "hold" in step:
                 out.append(self.hold_count(step))
             elif "release" in step:
                 if step["release"] not in STREAM_NAMES:
                     raise ValueError("readback releases s_ch or s_re, not {}".format(step["release"]))
                 out.append("RELEASE_{}".format(STREAM_NAMES[step["release"]]))
+            elif "status" in step:
+                if step["status"] not in WAITS:
+                    raise ValueError("STATUS waits on {}, not {}".format(", ".join(WAITS), step["status"]))
+                out.append("STATUS_WAIT {} {}".format(WAITS[step["status"]], int(step.get("steady", 0))))
+            elif "left" in step:
+                self.job(step["left"])
+                out.append("WAIT_JOB {}".format(list(self.jobs).index(step["left"])))
+            elif "ready" in step:
+                for prb in step["prbs"]:
+                    bank, _ = self.context(step["ready"], prb)
+                    out.append("CTX_READY {:08x}".format(ctx_addr(bank, prb)))
             elif "image" in step:
                 for prb in step["prbs"]:
                     out += self.image_lines(step["image"], prb)

@@ -35,7 +35,7 @@ JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modu
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
             "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing", "matrix"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
-             "decoder", "reach"}
+             "decoder", "reach", "count_re_in"}
 PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
               "early_streams", "readback"}
 STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
@@ -328,7 +328,12 @@ def run_case(case, out_dir, lr=True, iter_en=True):
 
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
     check_phases(phases)
-    totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0}
+    # The interface note does not say whether an erased RE counts as admitted, so a case that reads CNT_RE_IN
+    # has no s_re framing error. A rescore job admits no RE to detection.
+    if case.get("count_re_in") and any(job.get("s_re_framing") for phase in phases for job in phase["jobs"]):
+        raise ValueError("a case that reads CNT_RE_IN has no s_re framing error")
+    totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0,
+              "res_in": 0}
     counters_known = True
     shadows = dict(SHADOW_RESET)
     for phase_index, phase in enumerate(phases):
@@ -388,6 +393,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                 counters_known = False
             else:
                 totals["res_out"] += result["res"]
+                if job["pass"] != 2:
+                    totals["res_in"] += result["res"]
                 totals["jobs_done"] += 1
                 totals["matrices"] += result["matrices"]
                 totals["lll_cap"] += result["stats"].get("lll", {}).get("cap", 0)
@@ -432,6 +439,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             host_read(host, "CNT_JOB_DONE", totals["jobs_done"])
             host_read(host, "CNT_MATRIX", totals["matrices"])
             host_read(host, "CNT_LLL_CAP", totals["lll_cap"])
+            if case.get("count_re_in"):
+                host_read(host, "CNT_RE_IN", totals["res_in"])
         host_read(host, "STATUS", 0x4, 0x03FF007F)
         if totals["accepted"]:
             host_read(host, "EVENT", 1, 1)
