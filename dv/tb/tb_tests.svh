@@ -248,6 +248,17 @@ class tb_tests;
     return entry;
   endfunction
 
+  // irq must follow the push errors and the enables that the register test last wrote
+  logic [31:0] push_error_enable;
+
+  task automatic expect_irq(logic [31:0] error, string what);
+    bit wanted = (error & push_error_enable) != 0;
+    repeat (2) @(posedge env.sys.clk);
+    if (env.sys.irq !== wanted)
+      fail($sformatf("%s: irq %0b with ERROR 0x%03h and IRQ_ERR_EN 0x%03h", what, env.sys.irq, error[11:0],
+                     push_error_enable[11:0]));
+  endtask
+
   task automatic expect_push(job_entry_t entry, logic [31:0] error, string what);
     logic [31:0] status_before;
     logic [31:0] status_after;
@@ -256,12 +267,14 @@ class tb_tests;
     host.read_value(REG_JOB_LAST, last_before);
     host.push(entry);
     host.read_check(REG_ERROR, error, '1, RESP_OKAY, what);
+    expect_irq(error, what);
     host.status(status_after);
     if (error != 0) begin
       if (status_after[25:16] != status_before[25:16]) fail($sformatf("%s: job count changed", what));
       host.read_check(REG_JOB_LAST, last_before, '1, RESP_OKAY, {what, ": JOB_LAST"});
       host.write_check(REG_ERROR, error);
       host.read_check(REG_ERROR, 0, '1, RESP_OKAY, {what, ": ERROR after clearing"});
+      expect_irq(0, {what, ": after clearing"});
     end else begin
       if (status_after[25:16] != status_before[25:16] + 1) fail($sformatf("%s: job count did not grow", what));
       host.read_check(REG_JOB_LAST, 32'h8000_0000, 32'h8000_0000, RESP_OKAY, {what, ": JOB_LAST"});
@@ -366,6 +379,8 @@ class tb_tests;
       fail($sformatf("STATUS 0x%08h with %0d jobs queued", status, env.job_depth));
     host.read_value(REG_JOB_LAST, value);
     if (!value[31]) fail("JOB_LAST[31] clear after accepted pushes");
+    push_error_enable = ERR_PUSH_MASK;
+    host.write_check(REG_IRQ_ERR_EN, push_error_enable);
     expect_push(entry, 32'(1 << ERR_TABLE_FULL), "push into a full table");
 
     // SOFT RESET EMPTIES THE TABLE
@@ -374,7 +389,11 @@ class tb_tests;
     env.soft_reset_to_flush();
     host.push(entry);
     host.read_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED), '1, RESP_OKAY, "push while flushing");
+    expect_irq(32'(1 << ERR_PUSH_BLOCKED), "push while flushing");
     host.write_check(REG_ERROR, 32'(1 << ERR_PUSH_BLOCKED));
+    expect_irq(0, "push while flushing, after clearing");
+    push_error_enable = 0;
+    host.write_check(REG_IRQ_ERR_EN, push_error_enable);
     env.restart();
     host.read_check(REG_JOB_PRB, entry.prb, '1, RESP_OKAY, "JOB_PRB kept by the soft reset");
     host.read_check(REG_JOB_CFG, entry.cfg, '1, RESP_OKAY, "JOB_CFG kept by the soft reset");
