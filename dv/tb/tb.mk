@@ -34,10 +34,10 @@ TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readb
 # Without reduction the search runs on the sorted QR alone, so that build also runs the corner cases of
 # detection, heavy backpressure, its own rate and paced preparation. Without the iterative pass the output
 # path has no rescore jobs to merge, so that build also runs the drain, credit, framing and packing tests of
-# the output.
+# the output and the rounding case of the LLR unit.
 TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_modulations \
   random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput prep_paced
-TB_NOITER_TESTS := ch_late_last re_early_last_split soft_reset_hold credits_full layers_modulations
+TB_NOITER_TESTS := ch_late_last re_early_last_split soft_reset_hold credits_full layers_modulations llr_bias
 
 # EVERY BUILD
 # The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN and a reset of two cycles in mid-traffic
