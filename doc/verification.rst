@@ -141,14 +141,104 @@ ctx_readback_busy                      reads of BUSY contexts in both banks and 
                                        refilled by a later job, with the other bank re-read meanwhile
 ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write three, two and one cycles ahead,
                                        in the same cycle and a cycle behind
+status_waits                           the wait code of STATUS with s_ch, s_re and m_llr held in turn and
+                                       while a context is prepared, and CNT_RE_IN
+counters                               CNT_RE_IN over detect, store and rescore jobs, and a rescore job whose
+                                       ports and K differ from those of its store job
+hard_reset_short                       rst_n low for two cycles in mid-traffic, with the next job's beats and
+                                       a register access presented through it
+irq_errors                             one framing, reduction or s_apr error per phase, irq checked at every
+                                       read of ERROR, with CH_LATE_LAST not enabled
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
 A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+
+Feature coverage at the top level
+---------------------------------
+
+The table lists the features of the block with the top-level tests that check them against the model or the interface note. A test without builds in parentheses runs on every build of its row ("all" is full, nolr and noiter). We took the tests from the lists of ``dv/tb/tb.mk`` and what each checks from the tests themselves.
+
+=======================================  ============  ===============================================================
+Feature                                  Builds        Tests
+=======================================  ============  ===============================================================
+Layers 1 to 8 with every modulation      all           layers_modulations, iter_store_rescore (full, nolr), lll_corner
+                                                       (full, noiter)
+Port counts 1 to 16                      all           random_mixed_a, layers_modulations, latency_resident, one port
+                                                       in single_layer_qpsk (full, nolr) and lll_corner (full, noiter)
+K 1 to 8                                 all           layers_modulations, random_k_sweep (full, nolr), lll_corner
+                                                       (full, noiter)
+Detection rate                           all           throughput_full (full), throughput (nolr, noiter), at 8 layers,
+                                                       16 ports, 64-QAM and K = 8
+Latency with the context resident        all           latency_resident, packing_gaps (full)
+Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
+                                                       latency_resident
+LLR values, NR order and m_llr packing   all           every test, beat by beat against the model (tkeep, one or two
+                                                       beats per RE, tag, TLAST), packing_gaps (full)
+LLR rounding at a midpoint               all           llr_bias
+Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate, lll_corner (full,
+                                                       noiter)
+Noise variance of zero                   all           noise_zero (full, nolr), lll_corner (full, noiter), iter_dr7
+                                                       (full, nolr)
+SIC centers outside the bounds           all           center_outside (full, nolr), lll_corner (full, noiter)
+All survivors sharing a bit              all           shared_bit (full, nolr), lll_corner (full, noiter)
+Single-layer QPSK                        all           single_layer_qpsk (full, nolr), lll_corner (full, noiter)
+Layer counts back to back                all           random_mixed_a, layers_back_to_back (full);
+                                                       layers_back_to_back_backpressure (full, nolr), lll_corner
+                                                       (full, noiter)
+Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
+                                                       ctx_readback, irq_errors, and the reduction monitor in every
+                                                       test
+Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
+                                                       iter_rate (rate)
+Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (64 REs of
+                                                       later jobs), iter_push_on_pop
+Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
+Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
+Store and rescore pushes rejected        noiter        regs, counters, irq_errors
+Context ownership and bank reuse         all           bank_reuse_short, ctx_readback_busy, bank_reuse (full);
+                                                       iter_dr4 (full, nolr)
+s_re framing errors                      all           re_early_last, re_late_last_wide, irq_errors;
+                                                       re_early_last_split (full, noiter), re_late_last (full);
+                                                       iter_truncated_store (full, nolr)
+s_ch framing errors                      all           ch_early_last, irq_errors, ch_late_last (full, noiter);
+                                                       iter_ch_error (full, nolr)
+s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
+Descriptor validation, rejected pushes   all           regs (every rule, TABLE_FULL, PUSH_BLOCKED), invalid_descriptor
+Register access rules                    all           regs (reset values, access types, strobes, SLVERR, W1C,
+                                                       shadows, a read and a write together)
+Counters                                 all           every test reads CNT_RE_OUT, CNT_JOB_DONE, CNT_MATRIX and
+                                                       CNT_LLL_CAP, counters and status_waits read CNT_RE_IN
+STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
+                                                       and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
+                                                       (code 3, full, nolr)
+irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
+                                                       PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
+                                                       one bit masked)
+rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
+                                                       through it), hard_reset (full), lll_reset_prep (full, noiter);
+                                                       iter_hard_reset_store (full, nolr)
+Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold, iter_soft_reset,
+                                                       iter_soft_reset_store (full, nolr), lll_reset_prep (full,
+                                                       noiter)
+Backpressure on m_llr                    all           random holds in most tests, the ``_backpressure`` tests (full);
+                                                       layers_back_to_back_backpressure (nolr), credits_full (full,
+                                                       noiter)
+Context readback                         all           ctx_readback, ctx_readback_loads, ctx_readback_busy,
+                                                       ctx_readback_race
+=======================================  ============  ===============================================================
+
+``status_waits`` fails on every build (``make run-top_BUILD_status_waits`` at commit ae9e8fd). When the oldest job has taken all its input and its first beat is held on m_llr, STATUS shows wait code 1 (s_ch), which is the wait of the younger job behind it, where the interface note gives 5 (m_llr). The other codes it checks (1, 2 and 4) read as specified.
+
+These are not checked at the top level:
+
+* counters wrapping past 2^32;
+* an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
+* heavy backpressure on the build without reduction beyond ``layers_back_to_back_backpressure``, since ``credits_full`` does not run there.
 
 Context readback
 ----------------
