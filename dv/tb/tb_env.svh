@@ -447,7 +447,8 @@ class tb_env;
       host.status(status);
       if (int'(status[6:4]) == wanted) break;
       if (sys.cycle - cycles_start > timeout) begin
-        fail($sformatf("STATUS waits on %0d after %0d cycles, expected %0d", status[6:4], timeout, wanted));
+        fail($sformatf("STATUS 0x%08h waits on %0d after %0d cycles, expected %0d", status, status[6:4], timeout,
+                       wanted));
         return;
       end
     end
@@ -457,8 +458,8 @@ class tb_env;
       repeat (20) @(posedge sys.clk);
       host.status(status);
       if (int'(status[6:4]) != wanted)
-        fail($sformatf("STATUS waits on %0d at cycle %0d while the script holds the wait on %0d", status[6:4],
-                       host.last_r_cycle, wanted));
+        fail($sformatf("STATUS 0x%08h waits on %0d at cycle %0d while the script holds the wait on %0d", status,
+                       status[6:4], host.last_r_cycle, wanted));
     end
   endtask
 
