@@ -237,6 +237,7 @@ Context readback                         all           ctx_readback, ctx_readbac
 These are not checked at the top level:
 
 * counters wrapping past 2^32;
+* CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * heavy backpressure on the build without reduction beyond ``layers_back_to_back_backpressure``, since ``credits_full`` does not run there.
 
@@ -251,6 +252,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
+* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 
