@@ -232,7 +232,7 @@ Context readback                         all           ctx_readback, ctx_readbac
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
 
-``status_waits`` fails on every build (``make run-top_BUILD_status_waits`` at commit ae9e8fd). When the oldest job has taken all its input and its first beat is held on m_llr, STATUS shows wait code 1 (s_ch), which is the wait of the younger job behind it, where the interface note gives 5 (m_llr). The other codes it checks (1, 2 and 4) read as specified.
+``status_waits`` fails on every build (``make run-top_BUILD_status_waits`` at commits ae9e8fd and 9a8bdc2). When the oldest job has taken all its input and its first beat is held on m_llr, STATUS shows wait code 1 (s_ch), which is the wait of the younger job behind it, where the interface note gives 5 (m_llr). The other codes it checks (1, 2 and 4) read as specified.
 
 These are not checked at the top level:
 
