@@ -410,6 +410,7 @@ module tgl_egress
   assign credit.give = re_done && !beat_rescore;
   assign evt.re_out = re_done;
   assign evt.job_done = job_end;
+  assign evt.llr_held = m_llr_tvalid && !m_llr_tready;
   assign job.advance = job_end;
 
   // DRAIN

@@ -124,6 +124,7 @@ module tgl_ingress
   logic apr_early_last;
   logic apr_late_last;
   logic apr_waiting;
+  logic apr_job_end;
 
   if (ITER_EN) begin : g_apr
     tgl_ingress_apr u_apr (
@@ -139,7 +140,8 @@ module tgl_ingress
         .apr         (apr),
         .early_last  (apr_early_last),
         .late_last   (apr_late_last),
-        .waiting     (apr_waiting)
+        .waiting     (apr_waiting),
+        .job_end     (apr_job_end)
     );
   end else begin : g_no_apr
     // Without the iterative pass no rescore job exists, so s_apr never takes a beat, not even while
@@ -150,6 +152,7 @@ module tgl_ingress
     assign apr_early_last = 1'b0;
     assign apr_late_last = 1'b0;
     assign apr_waiting = 1'b0;
+    assign apr_job_end = 1'b0;
     assign apr.req_ready = 1'b0;
     assign apr.rsp_valid = 1'b0;
     assign apr.rsp_llr = '0;
@@ -160,27 +163,24 @@ module tgl_ingress
   end
 
   // EVENTS
-  logic  [SEQ_W-1:0] seq_gap;
-  logic              ch_first;
-  wait_e             waiting;
-
-  assign seq_gap  = ch_seq - re_seq;
-  assign ch_first = seq_gap[SEQ_W-1] || (seq_gap == '0);
-  // Rescore jobs leave the RE side when handed over, so one that waits for a priori beats is older
-  // than the job the RE side holds.
-  always_comb begin
-    if (ch_first && (ch_waiting != WAIT_NONE)) waiting = ch_waiting;
-    else if (apr_waiting) waiting = WAIT_S_APR;
-    else waiting = re_waiting;
-  end
+  // The register file compares each side's seq with the oldest job of the table. Rescore jobs leave
+  // the RE side when handed over, so the a priori side reports them by the count of those it has ended.
+  logic [SEQ_W-1:0] apr_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
-      evt.waiting <= WAIT_NONE;
-    end else begin
-      evt.waiting <= waiting;
+      apr_done <= '0;
+    end else if (apr_job_end) begin
+      apr_done <= apr_done + 1'b1;
     end
   end
+
+  assign evt.ch_seq = ch_seq;
+  assign evt.ch_waiting = ch_waiting;
+  assign evt.re_seq = re_seq;
+  assign evt.re_waiting = re_waiting;
+  assign evt.apr_waiting = apr_waiting;
+  assign evt.apr_done = apr_done;
 
   assign evt.re_in = re_in;
   assign evt.matrix_in = matrix_in;

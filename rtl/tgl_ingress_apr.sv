@@ -16,7 +16,8 @@ module tgl_ingress_apr
     tgl_apr_if.ingress apr,
     output logic early_last,
     output logic late_last,
-    output logic waiting  // the oldest requested RE waits for its beats
+    output logic waiting,  // the oldest requested RE waits for its beats
+    output logic job_end  // the last RE of a rescore job was answered
 );
 
   localparam int RE_BYTES = MAX_LAYERS * 8;
@@ -196,5 +197,6 @@ module tgl_ingress_apr
   end
 
   assign waiting = head_valid && (mode == APR_NORMAL) && rsp_room && !s_apr_tvalid;
+  assign job_end = req_pop && head.last;
 
 endmodule

@@ -31,6 +31,9 @@ module tgl_ingress_check
     input logic       [MAX_LAYERS*8*APR_W+1:0]               apr_rsp,
     input logic                                              rsc_valid,
     input logic                                              rsc_ready,
+    input logic                                              apr_waiting,
+    input logic                                              apr_job_end,
+    input logic       [              SLOT_W:0]               apr_done,
     input logic                                              re_valid,
     input re_sb_t                                            re_sb,
     input logic                                              ctx_re_bank,
@@ -101,6 +104,21 @@ module tgl_ingress_check
 
   assert property (@(posedge clk) disable iff (in_reset) !ITER_EN |-> !rsc_valid && !apr_rsp_valid)
   else $error("rescore activity in a build without the iterative pass");
+
+  // STATUS finds the oldest open rescore job by the count of those the a priori side has ended, so the
+  // side must end only jobs that were handed over, and wait only while one of them is open.
+  logic [SLOT_W:0] rescore_handed;
+
+  always_ff @(posedge clk) begin
+    if (in_reset) rescore_handed <= '0;
+    else if (rsc_valid && rsc_ready) rescore_handed <= rescore_handed + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (in_reset) apr_job_end |-> apr_done != rescore_handed)
+  else $error("a priori side ended a rescore job that was not handed over");
+
+  assert property (@(posedge clk) disable iff (in_reset) apr_waiting |-> apr_done != rescore_handed)
+  else $error("a priori side waits with no rescore job open");
 
   // SOURCE RULES
   // Beats are compared with === so that entries a source leaves unknown still count as held.
@@ -357,6 +375,9 @@ bind tgl_ingress tgl_ingress_check #(
     .apr_rsp       ({apr.rsp_llr, apr.rsp_missing, apr.rsp_error}),
     .rsc_valid     (rsc.valid),
     .rsc_ready     (rsc.ready),
+    .apr_waiting   (apr_waiting),
+    .apr_job_end   (apr_job_end),
+    .apr_done      (apr_done),
     .re_valid      (re.valid),
     .re_sb         (re.sb),
     .ctx_re_bank   (ctx_re.bank),

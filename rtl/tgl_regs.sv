@@ -341,6 +341,47 @@ module tgl_regs
     end
   end
 
+  // WAIT STATUS
+  // The oldest job is found by counting the jobs that left the table, the way each side counts the
+  // jobs it has passed. Once no side holds input of the oldest job, only a held m_llr can stop it.
+  localparam int OLDEST = JOB_CLIENTS - 1;
+
+  logic  [SLOT_W:0] oldest_seq;
+  logic  [SLOT_W:0] rescore_left;  // rescore jobs that left the table
+  logic             oldest_leaves;
+  logic             oldest_rescore;
+  logic             ch_open;
+  logic             re_open;
+  logic             apr_open;
+  wait_e            wait_next;
+  wait_e            wait_code;
+
+  assign oldest_leaves = job[OLDEST].valid && job[OLDEST].advance;
+  assign oldest_rescore = job[OLDEST].valid && (job[OLDEST].desc.pass == PASS_RESCORE);
+  assign ch_open = (evt.ch_seq == oldest_seq);
+  assign re_open = (evt.re_seq == oldest_seq);
+  assign apr_open = oldest_rescore && (evt.apr_done == rescore_left);
+
+  always_comb begin
+    if (ch_open && (evt.ch_waiting != WAIT_NONE)) wait_next = evt.ch_waiting;
+    else if (apr_open && evt.apr_waiting) wait_next = WAIT_S_APR;
+    else if (re_open) wait_next = evt.re_waiting;
+    else if (!ch_open && !apr_open && evt.llr_held) wait_next = WAIT_EGRESS;
+    else wait_next = WAIT_NONE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.dp_reset) begin
+      oldest_seq <= '0;
+      rescore_left <= '0;
+      wait_code <= WAIT_NONE;
+    end else begin
+      if (oldest_leaves) oldest_seq <= oldest_seq + 1'b1;
+      if (oldest_leaves && oldest_rescore) rescore_left <= rescore_left + 1'b1;
+      wait_code <= wait_next;
+    end
+  end
+
   // SOFT RESET SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -442,7 +483,7 @@ module tgl_regs
   assign read_fetches = ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_DATA)
       || ({s_axil_araddr[AXIL_AW-1:2], 2'b00} == ADDR_CTX_STATE);
   assign status_value = {
-    6'd0, 10'(table_count), 9'd0, 3'(evt.waiting), table_full, table_empty, 2'(phase)
+    6'd0, 10'(table_count), 9'd0, 3'(wait_code), table_full, table_empty, 2'(phase)
   };
 
   always_comb begin
