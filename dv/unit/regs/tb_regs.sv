@@ -165,13 +165,19 @@ module tb_regs;
     evt.ch_late_last = 1'b0;
     evt.apr_early_last = 1'b0;
     evt.apr_late_last = 1'b0;
-    evt.waiting = WAIT_S_RE;
+    evt.ch_seq = '0;
+    evt.ch_waiting = WAIT_NONE;
+    evt.re_seq = '0;
+    evt.re_waiting = WAIT_NONE;
+    evt.apr_waiting = 1'b0;
+    evt.apr_done = '0;
     evt.ctx_ready = 1'b0;
     evt.lll_cap = 1'b0;
     evt.lll_overflow = 1'b0;
     evt.lll_degenerate = 1'b0;
     evt.re_out = 1'b0;
     evt.job_done = 1'b0;
+    evt.llr_held = 1'b0;
     ctl.drain_done = 1'b0;
   end
 
@@ -182,6 +188,17 @@ module tb_regs;
       @(negedge clk);
       evt.re_in = 1'b0;
     end
+  endtask
+
+  task automatic wait_code(input wait_e ch_waiting, input int ch_seq, input wait_e re_waiting, input int re_seq,
+                           input logic llr_held, input logic [31:0] expected, input string what);
+    @(negedge clk);
+    evt.ch_waiting = ch_waiting;
+    evt.ch_seq = (SLOT_W + 1)'(ch_seq);
+    evt.re_waiting = re_waiting;
+    evt.re_seq = (SLOT_W + 1)'(re_seq);
+    evt.llr_held = llr_held;
+    read_expect({"STATUS wait, ", what}, TGL_STATUS, TGL_STATUS_WAIT_MASK, expected << TGL_STATUS_WAIT_SHIFT);
   endtask
 
   // JOB PUSH
@@ -360,6 +377,19 @@ module tb_regs;
     read_expect("CNT_RE_IN kept", TGL_CNT_RE_IN, '1, 32'd3);
     write_ok(TGL_JOB_PUSH, 32'd1);
     take(0, 8'(DEPTH - 1), 0);
+
+    // WAIT CODE OF THE OLDEST JOB
+    // The job pushed after the restart is the oldest, seq 0. A side that reports on a younger job is not
+    // shown, and once neither side holds input of the oldest job only a held m_llr shows.
+    wait_code(WAIT_S_CH, 0, WAIT_S_RE, 0, 1'b1, TGL_WAIT_S_CH, "channel side on the oldest job");
+    wait_code(WAIT_NONE, 0, WAIT_S_RE, 0, 1'b1, TGL_WAIT_S_RE, "RE side on the oldest job");
+    wait_code(WAIT_S_CH, 1, WAIT_S_RE, 0, 1'b1, TGL_WAIT_S_RE, "channel side on a younger job");
+    wait_code(WAIT_NONE, 0, WAIT_S_RE, 1, 1'b1, TGL_WAIT_NONE, "channel side open without a wait");
+    wait_code(WAIT_S_CH, 1, WAIT_CTX, 1, 1'b0, TGL_WAIT_NONE, "input complete, m_llr free");
+    wait_code(WAIT_S_CH, 1, WAIT_CTX, 1, 1'b1, TGL_WAIT_M_LLR, "input complete, m_llr held");
+    take(1, 8'(DEPTH - 1), 0);
+    take(2, 8'(DEPTH - 1), 0);
+    wait_code(WAIT_S_CH, 1, WAIT_CTX, 1, 1'b0, TGL_WAIT_S_CH, "next job after the oldest left");
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
