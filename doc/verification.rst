@@ -24,7 +24,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
-* units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits (``rtl/*_check.sv``).
+* units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits, and the a priori side ending and waiting only on handed-over rescore jobs (``rtl/*_check.sv``).
 
 A cycle watchdog ends a test that makes no progress.
 
@@ -52,7 +52,8 @@ unit_lll         the reduction unit against the model on contexts over every lay
 unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
                  unit with and without reduction and store (random unimodular T)
 unit_regs        the register file through the offsets and fields of ``sw/tgl_regs.h``,
-                 validation, a full 512-entry table, clients, soft reset phases, readback
+                 validation, a full 512-entry table, clients, soft reset phases, readback,
+                 the wait code of the oldest job against the seqs the sides report
 unit_ram         every macro shape of the RAM wrapper against a reference array
 model            the model's own tests, including an independent loop implementation
 accuracy         bit-true against double precision at BER 1e-3 (quick mode), with reduction
