@@ -233,10 +233,11 @@ Context readback                         all           ctx_readback, ctx_readbac
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
 
-``status_waits`` fails on every build (``make run-top_BUILD_status_waits`` at commits ae9e8fd and 9a8bdc2). When the oldest job has taken all its input and its first beat is held on m_llr, STATUS shows wait code 1 (s_ch), which is the wait of the younger job behind it, where the interface note gives 5 (m_llr). The other codes it checks (1, 2 and 4) read as specified.
+``status_waits`` failed on every build at commits ae9e8fd and 9a8bdc2. When the oldest job had taken all its input and its first beat was held on m_llr, STATUS showed the wait of the younger job behind it (1, s_ch) where the interface note gives 5 (m_llr). The register file now compares the seq that each input side reports on with the oldest job of the table, and the test passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``).
 
 These are not checked at the top level:
 
+* the wait code of a rescore job waiting on s_apr behind an older job whose beats are held on m_llr (the code is then 5), and of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
@@ -329,6 +330,8 @@ ingress_re_iter     prove PASS, cover PASS   94 s
 ==================  =======================  ======
 
 ``make formal-mutants`` failed each of the nine proofs on its planted fault (11 of 11 faults, 987 s). Its bmc tasks leave ``tgl_ingress_links`` out, so no planted fault reaches the shared walk. In copies of the two harnesses with the walk's checks switched off, the induction steps of ingress_order and order fail, so both proofs rest on the walk.
+
+The two proofs that read egress, egress and order, were run again at e120b6b, after egress began to report a held beat on m_llr to the register file. Both passed their prove and cover tasks (``make formal-egress`` in 390 s and ``make formal-order`` in 523 s, one at a time beside simulations on a loaded machine). The other proofs read none of the files changed there.
 
 Mutants
 -------
