@@ -214,6 +214,8 @@ class Plan:
         owners = {}
         for tag, entry in self.jobs.items():
             job = entry["job"]
+            if job.get("pass") == 2:
+                continue
             for prb in range(job["first_prb"], job["first_prb"] + job["prb_count"]):
                 owners[(job["bank"], prb)] = tag
         return ["CTX_STATE {:08x} {:08x} {:08x}".format(ctx_addr(bank, prb), STATES["FREE"], tag)
