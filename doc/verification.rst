@@ -118,6 +118,9 @@ iter_apr_late_last                     late TLAST on s_apr
 iter_window_wrap                       store and rescore across the end of the window, held stores
 iter_soft_reset                        soft reset during a rescore, then a clean store and rescore
 iter_status_wait                       STATUS shows s_apr while the decoder holds its LLRs
+iter_status_held                       STATUS shows m_llr for a detect job whose beats are held while a
+                                       rescore job waits behind it, then s_apr once the rescore job is
+                                       the oldest
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
 iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
@@ -216,7 +219,8 @@ Counters                                 all           every test reads CNT_RE_O
                                                        CNT_LLL_CAP, counters and status_waits read CNT_RE_IN
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
                                                        and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
-                                                       (code 3, full, nolr)
+                                                       (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
+                                                       nolr)
 irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
@@ -237,7 +241,7 @@ Context readback                         all           ctx_readback, ctx_readbac
 
 These are not checked at the top level:
 
-* the wait code of a rescore job waiting on s_apr behind an older job whose beats are held on m_llr (the code is then 5), and of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
+* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment), and that of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
