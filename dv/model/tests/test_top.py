@@ -83,7 +83,8 @@ def test_invalid_descriptor_is_not_streamed(tmp_path):
 
 
 # The testbench runs every case through the model for each build it applies to, so here the base build and
-# the long throughput cases run only in the long set.
+# the long throughput cases run only in the long set. Cases named iter_* need the iterative pass, which the
+# base build lacks.
 LONG_CASES = {"carrier_slots.json", "throughput.json", "throughput_full.json"}
 
 
@@ -92,6 +93,8 @@ def case_params():
     for path in CASES:
         name = os.path.basename(path)
         for build, build_id in (((True, True), "full"), ((False, False), "base")):
+            if build_id == "base" and name.startswith("iter_"):
+                continue
             marks = [pytest.mark.long] if build_id == "base" or name in LONG_CASES else []
             params.append(pytest.param(path, build, id="{}-{}".format(name, build_id), marks=marks))
     return params
