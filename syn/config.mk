@@ -29,6 +29,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))
 export MACRO_PLACE_HALO = 2 2
 
+# PINS
+# A unit with more ports than its edge holds at the platform's setting lists its own pin layers and the
+# least distance between pins in tracks.
+ifneq ($(PNR_PIN_LAYERS_H_$(PNR_UNIT)),)
+export IO_PLACER_H = $(PNR_PIN_LAYERS_H_$(PNR_UNIT))
+export IO_PLACER_V = $(PNR_PIN_LAYERS_V_$(PNR_UNIT))
+endif
+ifneq ($(PNR_PIN_TRACKS_$(PNR_UNIT)),)
+export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS_$(PNR_UNIT)) -min_distance_in_tracks
+endif
+
 # RESET TIMING
 # The reset ports get their delays once placement has buffered the reset net.
 export PNR_SDC_FILE = $(SDC_FILE)

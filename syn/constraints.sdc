@@ -18,10 +18,40 @@ foreach port [all_inputs -no_clocks] {
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 20.0
 
-set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $io_min_delay $data_inputs
-set_output_delay -clock clk -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -min $io_min_delay [all_outputs]
+# Only the final size reduction of the lattice reduction has these ports.
+set final_reduction [expr {[llength [get_ports -quiet {group_tinv_row[*]}]] > 0}]
+
+if {!$final_reduction} {
+  set_input_delay -clock clk -max $io_max_delay $data_inputs
+  set_input_delay -clock clk -min $io_min_delay $data_inputs
+  set_output_delay -clock clk -max $io_max_delay [all_outputs]
+  set_output_delay -clock clk -min $io_min_delay [all_outputs]
+}
+
+# FINAL SIZE REDUCTION
+# The final size reduction is laid out alone, but inside tgl_lll its ports are short wires. Its inputs
+# come from the engines' flops and its outputs feed the write-back multiplexers in front of them, so
+# its ports take the delays of that logic instead of the 30 % shares. They are timed on a virtual
+# clock that the router gives the latency of the unit's clock tree, because the engines' flops sit on
+# the same tree. The figures come from two syntheses of tgl_lll at commit 7c83b6e, run by hand with the
+# unit kept as a module, once alone and once beside the kept engines, and read off the estimate of
+# the layout. An input group takes the latest time at which the engines deliver it in either run,
+# rounded up to 5 ps. Every output takes 1075 ps, the longest path through the write-back multiplexer
+# (919 ps from group_we to the R flops of an engine) with its setup and margins (156 ps). The reset
+# keeps the 30 % share. A path from an input to a register then has at least 1882 ps of the period
+# inside the unit, a path from a register to an output 1637 ps, and the path from zsum to group_we,
+# which crosses the unit, 1362 ps.
+if {$final_reduction} {
+  create_clock -name engine_clk -period $clk_period
+  foreach {group delay} {start 330 n 830 zsum 275 r 430 t 445 tinv 325 recip 300} {
+    set_input_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
+    set_input_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
+  }
+  set_input_delay -clock clk -max $io_max_delay [get_ports reset]
+  set_input_delay -clock clk -min $io_min_delay [get_ports reset]
+  set_output_delay -clock engine_clk -max 1075 [all_outputs]
+  set_output_delay -clock engine_clk -min $io_min_delay [all_outputs]
+}
 
 # RESET
 # The reset net has no buffers before placement, so the ports in reset_names get no input delay

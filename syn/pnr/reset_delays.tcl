@@ -42,8 +42,15 @@ foreach kind {-max -min} {
     error "reset_delays.tcl: $::env(PNR_SDC_FILE) gives no $kind input delay"
   }
 }
-if {[llength [all_clocks]] != 1} {
-  error "reset_delays.tcl: expected one clock, found [llength [all_clocks]]"
+# Virtual clocks of port delays have no source and are passed over.
+set port_clocks {}
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] > 0} {
+    lappend port_clocks $clock
+  }
+}
+if {[llength $port_clocks] != 1} {
+  error "reset_delays.tcl: expected one clock with a source, found [llength $port_clocks]"
 }
 
 # RESET PORTS
@@ -53,7 +60,7 @@ foreach name $reset_ports {
     continue
   }
   foreach kind {-max -min} {
-    set_input_delay -clock [all_clocks] $kind [dict get $reset_delays $kind] $port
+    set_input_delay -clock $port_clocks $kind [dict get $reset_delays $kind] $port
   }
   puts "reset_delays.tcl: $name gets -max [dict get $reset_delays -max] and -min [dict get $reset_delays -min]"
 }

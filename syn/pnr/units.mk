@@ -301,9 +301,11 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
 # the Givens rotation, both take the engine's active-high reset, so no outputs are listed. Their
-# matrix ports set the die rather than their cells. The loop has about 11,000 ports and the final
-# reduction about 23,500, which need a perimeter about 1.45 and 2.3 times that of a die at 40 %
-# utilization, so their utilization is lowered by the square of those ratios.
+# matrix ports set the die rather than their cells. The loop has about 11,000 ports, which need a
+# perimeter about 1.45 times that of a die at 40 % utilization, so its utilization is lowered by the
+# square of that ratio. The final reduction has about 23,500 ports, which take two layers on every
+# edge at every track (PNR_PIN_LAYERS_H, PNR_PIN_LAYERS_V and PNR_PIN_TRACKS), so its die keeps the
+# usual utilization.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline
@@ -316,9 +318,12 @@ PNR_RESET_OUTPUTS_lll_loop :=
 # Final size reduction shared by both engines
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-PNR_UTIL_lll_final := 7
+PNR_UTIL_lll_final := 40
 PNR_MACROS_lll_final :=
 PNR_RESET_OUTPUTS_lll_final :=
+PNR_PIN_LAYERS_H_lll_final := M4 M6
+PNR_PIN_LAYERS_V_lll_final := M5 M7
+PNR_PIN_TRACKS_lll_final := 1
 
 # Stream inputs with their own glue (drain gating, the wait priority and the event register) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
