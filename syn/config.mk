@@ -40,6 +40,12 @@ ifneq ($(PNR_PIN_TRACKS_$(PNR_UNIT)),)
 export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS_$(PNR_UNIT)) -min_distance_in_tracks
 endif
 
+# HOLD REPAIR
+# A unit may have the repair keep a hold margin in ps, for what detailed routing later takes away.
+ifneq ($(PNR_HOLD_MARGIN_$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN_$(PNR_UNIT))
+endif
+
 # RESET TIMING
 # The reset ports get their delays once placement has buffered the reset net.
 export PNR_SDC_FILE = $(SDC_FILE)

@@ -324,6 +324,8 @@ PNR_RESET_OUTPUTS_lll_final :=
 PNR_PIN_LAYERS_H_lll_final := M4 M6
 PNR_PIN_LAYERS_V_lll_final := M5 M7
 PNR_PIN_TRACKS_lll_final := 1
+# Repaired to 0 ps, one output missed hold at BC by 0.24 ps after detailed routing (997cd49).
+PNR_HOLD_MARGIN_lll_final := 20
 
 # Stream inputs with their own glue (drain gating, the wait priority and the event register) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
