@@ -324,8 +324,10 @@ PNR_RESET_OUTPUTS_lll_final :=
 PNR_PIN_LAYERS_H_lll_final := M4 M6
 PNR_PIN_LAYERS_V_lll_final := M5 M7
 PNR_PIN_TRACKS_lll_final := 1
-# Repaired to 0 ps, one output missed hold at BC by 0.24 ps after detailed routing (997cd49).
+# Hold repaired before routing left one output 0.24 ps short at BC (997cd49), and 1.45 ps with a
+# 20 ps margin (ac5811d), so timing is repaired again on the extracted routes.
 PNR_HOLD_MARGIN_lll_final := 20
+PNR_ROUTED_REPAIR_lll_final := 1
 
 # Stream inputs with their own glue (drain gating, the wait priority and the event register) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
