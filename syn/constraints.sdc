@@ -36,9 +36,11 @@ if {!$final_reduction} {
 # the same tree. The figures come from two syntheses of tgl_lll at commit 7c83b6e, run by hand with the
 # unit kept as a module, once alone and once beside the kept engines, and read off the estimate of
 # the layout. An input group takes the latest time at which the engines deliver it in either run,
-# rounded up to 5 ps. Every output takes 1075 ps, the longest path through the write-back multiplexer
-# (919 ps from group_we to the R flops of an engine) with its setup and margins (156 ps). The reset
-# keeps the 30 % share. A path from an input to a register then has at least 1882 ps of the period
+# rounded up to 5 ps. Every output takes 1075 ps, the path through the write-back multiplexer from
+# group_we to the R flops of an engine (919 ps) with its setup and margins (156 ps). A later estimate
+# of the engine alone gives 1084 ps for the path from group_j, which the setup slack at group_j in the
+# layout of 2252e01 (1123 ps at WC, timed by hand on the routed design) covers. The reset keeps the
+# 30 % share. A path from an input to a register then has at least 1882 ps of the period
 # inside the unit, a path from a register to an output 1637 ps, and the path from zsum to group_we,
 # which crosses the unit, 1362 ps.
 if {$final_reduction} {
