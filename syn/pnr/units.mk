@@ -309,9 +309,11 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
 # the Givens rotation, both take the engine's active-high reset, which the reset bench asserts. Their
-# matrix ports set the die rather than their cells. The loop has about 11,000 ports and the final
-# reduction about 23,500, which need a perimeter about 1.45 and 2.3 times that of a die at 40 %
-# utilization, so their utilization is lowered by the square of those ratios.
+# matrix ports set the die rather than their cells. The loop has about 11,000 ports, which need a
+# perimeter about 1.45 times that of a die at 40 % utilization, so its utilization is lowered by the
+# square of that ratio. The final reduction has about 23,500 ports, which take two layers on every
+# edge at every track (PNR_PIN_LAYERS_H, PNR_PIN_LAYERS_V and PNR_PIN_TRACKS), so its die keeps the
+# usual utilization.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
@@ -331,11 +333,18 @@ PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_t
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-PNR_UTIL_lll_final := 7
+PNR_UTIL_lll_final := 40
 PNR_MACROS_lll_final :=
 PNR_RESET_PORTS_lll_final := reset=1
 PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
 PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
+PNR_PIN_LAYERS_H_lll_final := M4 M6
+PNR_PIN_LAYERS_V_lll_final := M5 M7
+PNR_PIN_TRACKS_lll_final := 1
+# Hold repaired before routing left one output 0.24 ps short at BC (997cd49), and 1.45 ps with a
+# 20 ps margin (ac5811d), so timing is repaired again on the extracted routes.
+PNR_HOLD_MARGIN_lll_final := 20
+PNR_ROUTED_REPAIR_lll_final := 1
 
 # Stream inputs with their own glue (drain gating, the wait priority and the event register) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
