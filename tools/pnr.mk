@@ -10,6 +10,13 @@ pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) DESIG
   OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(abspath $(5))/1_2_yosys.v -o $(abspath $(5))/1_2_yosys.sdc $(6)
 # $(call pnr_script,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,SCRIPT): an OpenROAD script in the flow's environment
 pnr_script = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(6)))
+# $(call pnr_abstract,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS): the stock flow's abstract of the routed
+# unit, a LEF view and a timing model per corner. The final files are passed with -o, since make would
+# otherwise merge the GDS again.
+pnr_abstract = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),$(foreach file,gds def v sdc,-o $(abspath $(5))/6_final.$(file)) \
+  generate_abstract)
+# $(call pnr_abstract_files,FLOW_RESULTS,TOP): LEF first, then one Liberty file per corner of PNR_CORNERS
+pnr_abstract_files = $(1)/$(2).lef $(foreach corner,$(PNR_CORNERS),$(1)/$(2)_$(corner).lib)
 # The detailed router's count after its last iteration
 PNR_DRC_COUNT := DRT-0199\] *Number of violations = [0-9]+
 
@@ -27,8 +34,12 @@ EQUIV := eqcheck
 EQUIV_BUDGET_S ?= 7200
 # Findings of the reference that let an unknown value of the RTL match anything
 EQUIV_DONT_CARE := ^(x|undriven|full_case|parallel_case)\b
-# $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS)
-equiv_ref = $(SYNTH) ref --top $(1) $(addprefix -G,$(2)) $(addprefix --lib ,$(6)) -f $(3) -o $(4) --findings $(5)
+# $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS[,BLACKBOXES]): REFERENCE.boxes lists the ports
+# of the black boxes, which are compared at their pins
+equiv_ref = $(SYNTH) ref --top $(1) $(addprefix -G,$(2)) $(addprefix --lib ,$(6)) $(addprefix --blackbox ,$(7)) \
+  -f $(3) -o $(4) --findings $(5)
+# $(call equiv_boxes,REFERENCE): the modules that the reference keeps as black boxes, one a line
+equiv_boxes = sed -n 's/^module \([A-Za-z0-9_$$]*\).*/\1/p' $(1).boxes
 # $(call equiv_job,TOP,LIBS,CLOCK,GOLDEN_X): the job, with the reference in ref/ and the netlist in net/
 equiv_job = printf '%s\n' \
   "input_paths:" \

@@ -1,4 +1,4 @@
-set options [dict create -params {} -dont_use {} -threads 1 -derate 0 -stages 0]
+set options [dict create -params {} -blackboxes {} -dont_use {} -threads 1 -derate 0 -stages 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -33,6 +33,11 @@ if {[llength [dict get $options -dont_use]] > 0} {
 set parameters {}
 foreach parameter [dict get $options -params] {
   lappend parameters -parameter $parameter
+}
+
+# Modules laid out apart stay instances, timed by their own Liberty models.
+foreach module [dict get $options -blackboxes] {
+  lappend parameters -blackbox $module
 }
 read_rtl -top $top {*}$parameters $sources
 
