@@ -18,12 +18,37 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS_$(PNR_UNIT)),$(PLATFORM_DI
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS_$(PNR_UNIT)),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# BLOCKS
+# The abstracts of the blocks are placed as macros, with a timing model for each corner.
+pnr_block_abstract = $(PNR_ABSTRACT_DIR)/$(1)/abstract/$(PNR_TOP_$(1))
+pnr_blocks := $(PNR_BLOCKS_$(PNR_UNIT))
+export ADDITIONAL_LEFS += $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block)).lef)
+export ADDITIONAL_GDS = $(foreach block,$(pnr_blocks),$(dir $(call pnr_block_abstract,$(block)))6_final.gds)
+
 # CORNERS
-# The macros have one typical library, which serves both corners.
+# The memory macros have one typical library, which serves both corners.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+  $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block))_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+  $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block))_BC.lib)
+
+# LAYERS AND POWER GRID
+# Each level of the hierarchy keeps one metal layer more than the level below it. A block without
+# blocks routes and lays the platform's block grid up to M5, with its power pins there. A block that
+# holds blocks keeps M6, with its pins there, and the top of the hierarchy uses every layer. A unit
+# with blocks lays its grid by syn/pnr/pdn.tcl, whose stripes of the next layer pass over each block.
+pnr_holders := $(strip $(foreach unit,$(PNR_UNITS),$(if $(filter $(PNR_UNIT),$(PNR_BLOCKS_$(unit))),$(unit))))
+export PNR_POWER_PINS = $(if $(pnr_holders),1,0)
+ifneq ($(pnr_holders),)
+  export MAX_ROUTING_LAYER = $(if $(pnr_blocks),M6,M5)
+endif
+ifneq ($(pnr_blocks),)
+  export PDN_TCL = $(dir $(DESIGN_CONFIG))pnr/pdn.tcl
+else ifneq ($(pnr_holders),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))

@@ -20,6 +20,21 @@ PNR_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_T
 PNR_RESET_CYCLES := 16
 PNR_IDLE_CYCLES := 32
 
+# BLOCKS
+# A row may hold other rows as blocks (PNR_BLOCKS_unit). A unit that some row holds leaves its abstract in
+# PNR_DIR/unit/abstract once its flow has run, whether or not it passes, and the flow of the parent reads
+# it from PNR_ABSTRACT_DIR.
+export PNR_ABSTRACT_DIR = $(abspath $(PNR_DIR))
+pnr_holders = $(strip $(foreach unit,$(PNR_UNITS),$(if $(filter $(1),$(PNR_BLOCKS_$(unit))),$(unit))))
+pnr_abstract_dir = $(PNR_DIR)/$(1)/abstract
+pnr_block_tops = $(foreach block,$(PNR_BLOCKS_$(1)),$(PNR_TOP_$(block)))
+pnr_block_libs = $(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_abstract_dir,$(block))/$(PNR_TOP_$(block))_WC.lib)
+# A block is laid out before its parent when this call lays it out anyway or when it has no layout yet.
+pnr_block_layouts = $(foreach block,$(PNR_BLOCKS_$(1)),$(if \
+  $(filter pnr-units pnr-$(block) pnr-layout-$(block),$(MAKECMDGOALS))$(if $(wildcard $(PNR_DIR)/$(block)/summary.txt),,missing),\
+  pnr-layout-$(block)))
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(unit)),$(eval pnr-layout-$(unit): $(call pnr_block_layouts,$(unit)))))
+
 # ALL UNITS
 .PHONY: pnr pnr-units
 pnr:
@@ -41,11 +56,17 @@ pnr-units: $(PNR_UNITS:%=pnr-%)
 # A unit passes only if its synthesized netlist leaves reset with the listed outputs known, every net is
 # routed, the router leaves no DRC violation, setup and hold slack are not negative at either corner,
 # every port but the clock has a minimum and a maximum delay, the clock keeps its period and the routed
-# netlist is proved equal to the RTL. The run ends early only when synthesis or the flow leaves nothing
-# to check, and the summary shows a dash for every figure not reached.
-pnr-%: SYNTH_THREADS = $(PNR_CORES)
-pnr-%: SYNTH_STAGES = 1
-pnr-%:
+# netlist is proved equal to the RTL. A unit with blocks also needs every block passed, each block
+# instance kept as a box in both the reference and the routed netlist, and slack at the block pins at
+# both corners. The run ends early only when synthesis or the flow leaves nothing to check, and the
+# summary shows a dash for every figure not reached. The layout itself ends without error once it has
+# written its summary, so that a parent still runs on the abstract of a failed block.
+pnr-%: pnr-layout-%
+	@[ -f $(RESULTS_DIR)/pnr_$*.pass ] || { echo "pnr $*: failed, see $(PNR_DIR)/$*/failures.txt"; exit 1; }
+
+pnr-layout-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-layout-%: SYNTH_STAGES = 1
+pnr-layout-%:
 	@[ -n "$(PNR_TOP_$*)" ] || { echo "pnr $*: no row in syn/pnr/units.mk"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/ref $(PNR_DIR)/$*/eq/net $(RESULTS_DIR)
 	@rm -f $(RESULTS_DIR)/pnr_$*.pass && touch $(RESULTS_DIR)/pnr_$*.fail
@@ -61,12 +82,20 @@ pnr-%:
 	    $$synth_s $$flow_s $$eq_s $$([ $${#failures[@]} -eq 0 ] && echo pass || echo fail) > $$dir/summary.txt; \
 	  printf '%s\n' "$${failures[@]}" > $$dir/failures.txt; \
 	  cat $$dir/summary.txt; \
-	  [ $${#failures[@]} -eq 0 ] || exit 1; \
-	  mv $(RESULTS_DIR)/pnr_$*.fail $(RESULTS_DIR)/pnr_$*.pass; \
+	  [ $${#failures[@]} -ne 0 ] || mv $(RESULTS_DIR)/pnr_$*.fail $(RESULTS_DIR)/pnr_$*.pass; \
+	  exit 0; \
 	}; \
-	echo "pnr $*: $(PNR_TOP_$*) $(PNR_PARAMS_$*)"; \
+	echo "pnr $*: $(PNR_TOP_$*) $(PNR_PARAMS_$*)$(if $(PNR_BLOCKS_$*), blocks $(PNR_BLOCKS_$*))"; \
+	\
+	for block in $(PNR_BLOCKS_$*); do \
+	  [ -f $(RESULTS_DIR)/pnr_$$block.pass ] || fail "block $$block has not passed, see $(PNR_DIR)/$$block/failures.txt"; \
+	done; \
+	for file in $(call pnr_block_libs,$*); do \
+	  [ -s $$file ] || { fail "no block abstract $$file"; finish; }; \
+	done; \
+	\
 	start=$$(date +%s); \
-	$(call synth_run,$$dir/synth/record.json,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(DONT_USE_CELLS),$$dir/synth,$(SYNTH_MARGIN)) \
+	$(call synth_run,$$dir/synth/record.json,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(call pnr_macro_libs,$*) $(call pnr_block_libs,$*),$(DONT_USE_CELLS),$$dir/synth,$(SYNTH_MARGIN),$(call pnr_block_tops,$*)) \
 	  > $$dir/synth/synth.log 2>&1 || true; \
 	synth_s=$$(( $$(date +%s) - start )); \
 	grep -Eq '$(SYNTH_PASS)' $$dir/synth/record.json 2>/dev/null && test -s $$dir/synth/$(PNR_TOP_$*).v \
@@ -97,6 +126,13 @@ pnr-%:
 	done; \
 	[ $$outputs = yes ] || finish; \
 	\
+	if [ -n "$(call pnr_holders,$*)" ]; then \
+	  mkdir -p $(call pnr_abstract_dir,$*); \
+	  $(call pnr_abstract,$(PNR_CONFIG),$$dir/flow,$*,$$dir/synth/$(PNR_TOP_$*).v,$$results) > $$dir/abstract.log 2>&1 \
+	    && cp $(call pnr_abstract_files,$$results,$(PNR_TOP_$*)) $$results/6_final.gds $(call pnr_abstract_dir,$*) \
+	    || fail "no abstract, see $$dir/abstract.log"; \
+	fi; \
+	\
 	$(call pnr_script,$(PNR_CONFIG),$$dir/flow,$*,$$dir/synth/$(PNR_TOP_$*).v,$$results,$(PNR_CHECK_SCRIPT)) \
 	  > $$dir/check.log 2>&1 || fail "the check script failed, see $$dir/check.log"; \
 	[ -s $$check ] || { fail "no $$check"; finish; }; \
@@ -112,6 +148,18 @@ pnr-%:
 	  done; \
 	done; \
 	sed -n 's/^macro slack /pnr $*: macro slack /p' $$check; \
+	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
+	  for corner in $(PNR_CORNERS); do \
+	    for kind in setup hold; do \
+	      values=$$(sed -n "s/^macro slack $$corner $$kind to \(-\{0,1\}[0-9][0-9.]*\) from \(-\{0,1\}[0-9][0-9.]*\)$$/\1 \2/p" $$check); \
+	      [ -n "$$values" ] || { fail "no $$corner $$kind slack to and from the block pins in $$check"; continue; }; \
+	      for value in $$values; do \
+	        awk -v value=$$value 'BEGIN { exit !(value >= 0) }' \
+	          || fail "$$corner $$kind slack $$value ps at the block pins, see $$reports/pnr_paths.rpt"; \
+	      done; \
+	    done; \
+	  done; \
+	fi; \
 	unrouted=$$(sed -n 's/^nets [0-9]* unrouted \([0-9]*\)$$/\1/p' $$check); \
 	if [ -z "$$unrouted" ]; then fail "no routing count in $$check"; \
 	elif [ "$$unrouted" -eq 0 ]; then routed=yes; else routed=no; fail "$$unrouted nets unrouted, see $$dir/check.log"; fi; \
@@ -129,11 +177,22 @@ pnr-%:
 	\
 	start=$$(date +%s); \
 	cp $$results/6_final.v $$dir/eq/net/$(PNR_TOP_$*).v; \
-	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*)) \
+	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*) $(call pnr_block_libs,$*),$(call pnr_block_tops,$*)) \
 	  > $$dir/eq/ref.log 2>&1 || fail "no equivalence reference, see $$dir/eq/ref.log"; \
+	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
+	  boxes=$$( { $(call equiv_boxes,$$dir/eq/ref/ref.v) || echo "(no box list)"; } | grep -vxF -e '' $(addprefix -e ,$(PNR_MACROS_$*)) | sort | xargs); \
+	  [ "$$boxes" = "$$(printf '%s\n' $(call pnr_block_tops,$*) | sort -u | xargs)" ] \
+	    || fail "the reference boxes '$$boxes', not the blocks '$(call pnr_block_tops,$*)'"; \
+	  for top in $(call pnr_block_tops,$*); do \
+	    in_ref=$$(grep -Ec "^ *$$top [^ ]+ +\(" $$dir/eq/ref/ref.v || true); \
+	    in_net=$$(grep -Ec "^ *$$top [^ ]+ +\(" $$dir/eq/net/$(PNR_TOP_$*).v || true); \
+	    [ "$$in_ref" -gt 0 ] && [ "$$in_ref" = "$$in_net" ] \
+	      || fail "$$top is instantiated $$in_ref times in the reference and $$in_net times in the routed netlist"; \
+	  done; \
+	fi; \
 	golden_x=free; \
 	grep -Eq '$(EQUIV_DONT_CARE)' $$dir/eq/ref/findings.txt 2>/dev/null && golden_x=dont_care; \
-	$(call equiv_job,$(PNR_TOP_$*),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(PNR_CLOCK),$$golden_x) > $$dir/eq/job.yaml; \
+	$(call equiv_job,$(PNR_TOP_$*),$(SLOW_LIBS) $(call pnr_macro_libs,$*) $(call pnr_block_libs,$*),$(PNR_CLOCK),$$golden_x) > $$dir/eq/job.yaml; \
 	if [ -d $$dir/synth/stages ]; then \
 	  cp -r $$dir/synth/stages $$dir/eq/stages; \
 	  $(call equiv_hints,stages) >> $$dir/eq/job.yaml; \

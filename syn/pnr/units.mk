@@ -331,3 +331,27 @@ PNR_PARAMS_ingress := NUM_PRB_P=273 RE_CREDITS_P=64 ITER_EN=1
 PNR_UTIL_ingress := 40
 PNR_MACROS_ingress :=
 PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
+
+# HIERARCHICAL UNITS
+# The own logic of the reduction engine and the dispatch of the reduction are laid out with their
+# children as blocks (PNR_BLOCKS_unit), since the engine whole is well over 300,000 cells and its proof
+# would not finish. Both take the engine's active-high reset, so no outputs are listed.
+PNR_UNITS += lll_engine lll
+
+# Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
+# rotation and Q rows
+PNR_TOP_lll_engine := tgl_lll_engine
+PNR_PARAMS_lll_engine :=
+PNR_UTIL_lll_engine := 40
+PNR_MACROS_lll_engine :=
+PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
+PNR_RESET_OUTPUTS_lll_engine :=
+
+# Reduction, engine dispatch and output register around two engines and the final size reduction.
+# Both engines are instantiated without parameters, so one block serves both.
+PNR_TOP_lll := tgl_lll
+PNR_PARAMS_lll :=
+PNR_UTIL_lll := 40
+PNR_MACROS_lll :=
+PNR_BLOCKS_lll := lll_engine lll_final
+PNR_RESET_OUTPUTS_lll :=
