@@ -2,6 +2,7 @@
 # Each unit is laid out on its own, with the same configuration and constraint file. A row gives the
 # top module, its parameters, the core utilization in percent, the macros that the unit holds and the
 # control outputs that must be known once its synthesized netlist leaves reset (none: not simulated).
+# A row may also list the rows that it holds as blocks and a script that places them.
 PNR_UNITS ?= kbest_leaf ctx_state kbest_root bounds regs invsqrt sort8 nr_recip isqrt ctx_sched gain_comp
 
 # Tree search, leaf stage at full size
@@ -339,12 +340,16 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 PNR_UNITS += lll_engine lll
 
 # Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
-# rotation and Q rows
+# rotation and Q rows. The arrays feed about 8,800 pins spread over all four sides of the loop as well
+# as the engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um
+# on every side (PNR_PLACEMENT_unit). At 40 % utilization the placer left it 16 um from the die edge,
+# and global routing was a million tracks short.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
-PNR_UTIL_lll_engine := 40
+PNR_UTIL_lll_engine := 20
 PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
+PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_RESET_OUTPUTS_lll_engine :=
 
 # Reduction, engine dispatch and output register around two engines and the final size reduction.
