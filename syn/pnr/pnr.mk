@@ -28,7 +28,7 @@ export PNR_ABSTRACT_DIR = $(abspath $(PNR_DIR))
 pnr_holders = $(strip $(foreach unit,$(PNR_UNITS),$(if $(filter $(1),$(PNR_BLOCKS_$(unit))),$(unit))))
 pnr_abstract_dir = $(PNR_DIR)/$(1)/abstract
 pnr_block_tops = $(foreach block,$(PNR_BLOCKS_$(1)),$(PNR_TOP_$(block)))
-pnr_block_libs = $(foreach block,$(PNR_BLOCKS_$(1)),$(call pnr_abstract_dir,$(block))/$(PNR_TOP_$(block))_WC.lib)
+pnr_block_libs = $(foreach block,$(PNR_BLOCKS_$(1)),$(abspath $(call pnr_abstract_dir,$(block)))/$(PNR_TOP_$(block))_WC.lib)
 # A block is laid out before its parent when this call lays it out anyway or when it has no layout yet.
 pnr_block_layouts = $(foreach block,$(PNR_BLOCKS_$(1)),$(if \
   $(filter pnr-units pnr-$(block) pnr-layout-$(block),$(MAKECMDGOALS))$(if $(wildcard $(PNR_DIR)/$(block)/summary.txt),,missing),\
@@ -58,7 +58,8 @@ pnr-units: $(PNR_UNITS:%=pnr-%)
 # every port but the clock has a minimum and a maximum delay, the clock keeps its period and the routed
 # netlist is proved equal to the RTL. A unit with blocks also needs every block passed, each block
 # instance kept as a box in both the reference and the routed netlist, and slack at the block pins at
-# both corners. The run ends early only when synthesis or the flow leaves nothing to check, and the
+# both corners. The proof reads no block library, since a library cell would take the place of the box
+# and drop it from the box list. The run ends early only when synthesis or the flow leaves nothing to check, and the
 # summary shows a dash for every figure not reached. The layout itself ends without error once it has
 # written its summary, so that a parent still runs on the abstract of a failed block.
 pnr-%: pnr-layout-%
@@ -177,7 +178,7 @@ pnr-layout-%:
 	\
 	start=$$(date +%s); \
 	cp $$results/6_final.v $$dir/eq/net/$(PNR_TOP_$*).v; \
-	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*) $(call pnr_block_libs,$*),$(call pnr_block_tops,$*)) \
+	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(call pnr_block_tops,$*)) \
 	  > $$dir/eq/ref.log 2>&1 || fail "no equivalence reference, see $$dir/eq/ref.log"; \
 	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
 	  boxes=$$( { $(call equiv_boxes,$$dir/eq/ref/ref.v) || echo "(no box list)"; } | grep -vxF -e '' $(addprefix -e ,$(PNR_MACROS_$*)) | sort | xargs); \
@@ -192,7 +193,7 @@ pnr-layout-%:
 	fi; \
 	golden_x=free; \
 	grep -Eq '$(EQUIV_DONT_CARE)' $$dir/eq/ref/findings.txt 2>/dev/null && golden_x=dont_care; \
-	$(call equiv_job,$(PNR_TOP_$*),$(SLOW_LIBS) $(call pnr_macro_libs,$*) $(call pnr_block_libs,$*),$(PNR_CLOCK),$$golden_x) > $$dir/eq/job.yaml; \
+	$(call equiv_job,$(PNR_TOP_$*),$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(PNR_CLOCK),$$golden_x) > $$dir/eq/job.yaml; \
 	if [ -d $$dir/synth/stages ]; then \
 	  cp -r $$dir/synth/stages $$dir/eq/stages; \
 	  $(call equiv_hints,stages) >> $$dir/eq/job.yaml; \
