@@ -5,6 +5,7 @@
 # The reset bench asserts rst_n alone unless the row names the resets with their asserted level
 # (PNR_RESET_PORTS_unit, NAME=LEVEL ...). The datapath reset of the stream and context units stays low,
 # as it does while rst_n is asserted in the design.
+# A row may also list the rows that it holds as blocks and a script that places them.
 PNR_UNITS ?= kbest_leaf ctx_state kbest_root bounds regs invsqrt sort8 nr_recip isqrt ctx_sched gain_comp
 
 # Tree search, leaf stage at full size
@@ -357,3 +358,23 @@ PNR_PARAMS_ingress := NUM_PRB_P=273 RE_CREDITS_P=64 ITER_EN=1
 PNR_UTIL_ingress := 40
 PNR_MACROS_ingress :=
 PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
+
+# HIERARCHICAL UNITS
+# The own logic of the reduction engine is laid out with its children as blocks (PNR_BLOCKS_unit),
+# since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
+# the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed. The dispatch of the reduction has no row yet,
+# because as a block the final size reduction would lose the layers above M5 that its pins take.
+PNR_UNITS += lll_engine
+
+# Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
+# rotation and Q rows. The arrays feed about 8,800 pins spread over all four sides of the loop as well
+# as the engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um
+# on every side (PNR_PLACEMENT_unit). At 40 % utilization the placer left it 16 um from the die edge,
+# and global routing was a million tracks short.
+PNR_TOP_lll_engine := tgl_lll_engine
+PNR_PARAMS_lll_engine :=
+PNR_UTIL_lll_engine := 20
+PNR_MACROS_lll_engine :=
+PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
+PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
+PNR_RESET_OUTPUTS_lll_engine :=
