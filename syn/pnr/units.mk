@@ -193,7 +193,7 @@ PNR_RESET_OUTPUTS_ctx := prep.ready ch.is_free re.state re.owner rot_ld.valid kb
 PNR_RESET_WHEN_ctx := rot_ld.valid=rot_ld.entry,rot_ld.beat llr_ld.valid=llr_ld.entry,llr_ld.beat rb.ack=rb.data
 
 # CONTROL UNITS
-PNR_UNITS += qrd_boundary qrd_unit cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write \
+PNR_UNITS += qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11) cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write \
   fifo_job fifo_entry fifo_side fifo_llr
 
 # QR array, boundary cell with its CORDIC chains and gain compensation
@@ -209,6 +209,87 @@ PNR_PARAMS_qrd_unit := UNIT=0
 PNR_UTIL_qrd_unit := 40
 PNR_MACROS_qrd_unit :=
 PNR_RESET_OUTPUTS_qrd_unit := out_valid
+
+# The other internal units differ from unit 0 only in the schedule tables that UNIT selects (slots,
+# token taps and the unit that feeds each slot), so each is a module of its own and needs a layout of
+# its own to stand as a block of tgl_qrd.
+
+# QR array, internal unit 1
+PNR_TOP_qrd_unit1 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit1 := UNIT=1
+PNR_UTIL_qrd_unit1 := 40
+PNR_MACROS_qrd_unit1 :=
+PNR_RESET_OUTPUTS_qrd_unit1 := out_valid
+
+# QR array, internal unit 2
+PNR_TOP_qrd_unit2 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit2 := UNIT=2
+PNR_UTIL_qrd_unit2 := 40
+PNR_MACROS_qrd_unit2 :=
+PNR_RESET_OUTPUTS_qrd_unit2 := out_valid
+
+# QR array, internal unit 3
+PNR_TOP_qrd_unit3 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit3 := UNIT=3
+PNR_UTIL_qrd_unit3 := 40
+PNR_MACROS_qrd_unit3 :=
+PNR_RESET_OUTPUTS_qrd_unit3 := out_valid
+
+# QR array, internal unit 4
+PNR_TOP_qrd_unit4 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit4 := UNIT=4
+PNR_UTIL_qrd_unit4 := 40
+PNR_MACROS_qrd_unit4 :=
+PNR_RESET_OUTPUTS_qrd_unit4 := out_valid
+
+# QR array, internal unit 5
+PNR_TOP_qrd_unit5 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit5 := UNIT=5
+PNR_UTIL_qrd_unit5 := 40
+PNR_MACROS_qrd_unit5 :=
+PNR_RESET_OUTPUTS_qrd_unit5 := out_valid
+
+# QR array, internal unit 6
+PNR_TOP_qrd_unit6 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit6 := UNIT=6
+PNR_UTIL_qrd_unit6 := 40
+PNR_MACROS_qrd_unit6 :=
+PNR_RESET_OUTPUTS_qrd_unit6 := out_valid
+
+# QR array, internal unit 7
+PNR_TOP_qrd_unit7 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit7 := UNIT=7
+PNR_UTIL_qrd_unit7 := 40
+PNR_MACROS_qrd_unit7 :=
+PNR_RESET_OUTPUTS_qrd_unit7 := out_valid
+
+# QR array, internal unit 8
+PNR_TOP_qrd_unit8 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit8 := UNIT=8
+PNR_UTIL_qrd_unit8 := 40
+PNR_MACROS_qrd_unit8 :=
+PNR_RESET_OUTPUTS_qrd_unit8 := out_valid
+
+# QR array, internal unit 9
+PNR_TOP_qrd_unit9 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit9 := UNIT=9
+PNR_UTIL_qrd_unit9 := 40
+PNR_MACROS_qrd_unit9 :=
+PNR_RESET_OUTPUTS_qrd_unit9 := out_valid
+
+# QR array, internal unit 10
+PNR_TOP_qrd_unit10 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit10 := UNIT=10
+PNR_UTIL_qrd_unit10 := 40
+PNR_MACROS_qrd_unit10 :=
+PNR_RESET_OUTPUTS_qrd_unit10 := out_valid
+
+# QR array, internal unit 11
+PNR_TOP_qrd_unit11 := tgl_qrd_unit
+PNR_PARAMS_qrd_unit11 := UNIT=11
+PNR_UTIL_qrd_unit11 := 40
+PNR_MACROS_qrd_unit11 :=
+PNR_RESET_OUTPUTS_qrd_unit11 := out_valid
 
 # CORDIC chain with the one-iteration head stage, in vectoring mode
 PNR_TOP_cordic_chain := tgl_cordic_chain
