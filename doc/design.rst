@@ -111,13 +111,13 @@ offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         412
 reduction at the cap of 16, last QR beat to last    600         547 bound,
-reduced beat                                                    533 seen
+reduced beat                                                    529 seen
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
 total                                               1,024       1,021 bound
 ==================================================  ==========  ==========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
+The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
 
 Context store write stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,7 +195,7 @@ A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 547 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 533 cycles, with 432 of the 446 loop cycles that the bound allows. We found no channel with more than 9 reciprocal waits among 16 swaps, which is where the remaining 14 cycles lie.
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547. We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
