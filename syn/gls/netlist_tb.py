@@ -6,7 +6,7 @@ import re
 import sys
 
 # Modules of the testbench that read signals inside tgl_top
-INTERNAL_MONITORS = ("tb_prep_monitor", "tb_prep_timer")
+INTERNAL_MONITORS = ("tb_prep_monitor", "tb_prep_timer", "tb_write_hold")
 
 
 def strip(text):
