@@ -71,6 +71,9 @@ endif
 ifneq ($(PNR_HOLD_MARGIN_$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN_$(PNR_UNIT))
 endif
+# A unit may also have timing repaired on the extracted routes after detailed routing, with its own
+# hold margin in ps.
+export PNR_ROUTED_HOLD_MARGIN = $(PNR_ROUTED_HOLD_MARGIN_$(PNR_UNIT))
 
 # RESET TIMING
 # The reset ports get their delays once placement has buffered the reset net.

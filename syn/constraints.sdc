@@ -18,8 +18,10 @@ foreach port [all_inputs -no_clocks] {
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 20.0
 
-# Only the final size reduction of the lattice reduction has these ports.
-set final_reduction [expr {[llength [get_ports -quiet {group_tinv_row[*]}]] > 0}]
+# The design name is an object in synthesis and a string in timing analysis.
+set design [current_design]
+catch {set design [get_name $design]}
+set final_reduction [expr {$design eq "tgl_lll_final"}]
 
 if {!$final_reduction} {
   set_input_delay -clock clk -max $io_max_delay $data_inputs
@@ -33,16 +35,13 @@ if {!$final_reduction} {
 # come from the engines' flops and its outputs feed the write-back multiplexers in front of them, so
 # its ports take the delays of that logic instead of the 30 % shares. They are timed on a virtual
 # clock that the router gives the latency of the unit's clock tree, because the engines' flops sit on
-# the same tree. The figures come from two syntheses of tgl_lll at commit 7c83b6e, run by hand with the
-# unit kept as a module, once alone and once beside the kept engines, and read off the estimate of
-# the layout. An input group takes the latest time at which the engines deliver it in either run,
-# rounded up to 5 ps. Every output takes 1075 ps, the path through the write-back multiplexer from
-# group_we to the R flops of an engine (919 ps) with its setup and margins (156 ps). A later estimate
-# of the engine alone gives 1084 ps for the path from group_j, which the setup slack at group_j in the
-# layout of 2252e01 (1123 ps at WC, timed by hand on the routed design) covers. The reset keeps the
-# 30 % share. A path from an input to a register then has at least 1882 ps of the period
-# inside the unit, a path from a register to an output 1637 ps, and the path from zsum to group_we,
-# which crosses the unit, 1362 ps.
+# the same tree. The figures are read off the layout estimate of a synthesis of tgl_lll with the unit
+# kept as a module. An input group takes the latest time at which the engines deliver it, rounded up
+# to 5 ps. Every output takes 1075 ps, the path through the write-back multiplexer from group_we to
+# the R flops of an engine (919 ps) with its setup and margins (156 ps). The reset keeps the 30 %
+# share. A path from an input to a register then has at least 1882 ps of the period inside the unit,
+# a path from a register to an output 1637 ps, and the path from zsum to group_we, which crosses the
+# unit, 1362 ps.
 if {$final_reduction} {
   create_clock -name engine_clk -period $clk_period
   foreach {group delay} {start 330 n 830 zsum 275 r 430 t 445 tinv 325 recip 300} {

@@ -64,7 +64,7 @@ foreach master [concat {*}[lmap library [[ord::get_db] getLibs] {$library getMas
     }
   }
   if {$pin_level == 0 || $pin_level >= $top_level} {
-    continue
+    error "pdn.tcl: block [$master getName] has no power pins below the top routing layer"
   }
   dict lappend blocks_by_layer [[$tech findRoutingLayer $pin_level] getName] [$master getName]
 }

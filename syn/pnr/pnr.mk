@@ -213,11 +213,8 @@ pnr-layout-%:
 	finish
 
 # RESET CHECK ALONE
-# The unit is synthesized as for its layout, and its netlist taken through reset. These targets also
-# match pnr-%, whose settings apply too, so the stages that only the equivalence proof reads are
-# turned off again.
+# The unit is synthesized as for its layout, and its netlist taken through reset.
 pnr-reset-%: SYNTH_THREADS = $(PNR_CORES)
-pnr-reset-%: SYNTH_STAGES = 0
 pnr-reset-%:
 	@[ -n "$(PNR_TOP_$*)" ] || { echo "pnr-reset $*: no row in syn/pnr/units.mk"; exit 1; }
 	@[ -n "$(PNR_RESET_OUTPUTS_$*)" ] || { echo "pnr-reset $*: the row lists no reset outputs"; exit 1; }

@@ -342,7 +342,7 @@ PNR_TOP_ingress_apr := tgl_ingress_apr
 PNR_PARAMS_ingress_apr := REQ_DEPTH=4
 PNR_UTIL_ingress_apr := 40
 PNR_MACROS_ingress_apr :=
-PNR_RESET_OUTPUTS_ingress_apr := s_apr_tready early_last late_last waiting
+PNR_RESET_OUTPUTS_ingress_apr := s_apr_tready early_last late_last waiting job_end
 
 # Job table, whose memory is a macro
 PNR_TOP_job_table := tgl_job_table
@@ -423,12 +423,12 @@ PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
 PNR_PIN_LAYERS_H_lll_final := M4 M6
 PNR_PIN_LAYERS_V_lll_final := M5 M7
 PNR_PIN_TRACKS_lll_final := 1
-# Hold repaired before routing left one output 0.24 ps short at BC (997cd49), and 1.45 ps with a
-# 20 ps margin (ac5811d), so timing is repaired again on the extracted routes.
+# Hold repair before routing left one output 1.45 ps short at BC even with a 20 ps margin, so timing
+# is repaired again on the extracted routes, with a margin of 5 ps.
 PNR_HOLD_MARGIN_lll_final := 20
-PNR_ROUTED_REPAIR_lll_final := 1
+PNR_ROUTED_HOLD_MARGIN_lll_final := 5
 
-# Stream inputs with their own glue (drain gating, the wait priority and the event register) around
+# Stream inputs with their own glue (drain gating and the count of ended rescore jobs) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
 # out whole at its shipped size, above the cell limit.
 PNR_UNITS += ingress
