@@ -6,13 +6,13 @@ PNR_CORES ?= 3
 PNR_FLOW_MAKEFILE = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/Makefile
 # Run after the floorplan, and kept in the design database for the later steps
 PNR_ALIGN_SCRIPT := tools/pnr_align.tcl
-# Run after detailed routing for the units whose row sets PNR_ROUTED_REPAIR to 1
+# Run after detailed routing for the units whose row sets PNR_ROUTED_HOLD_MARGIN
 PNR_ROUTED_REPAIR_SCRIPT := tools/pnr_routed_repair.tcl
 # $(call pnr_flow,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,TARGETS)
 pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) NUM_CORES=$(PNR_CORES) \
   POST_FLOORPLAN_TCL=$(abspath $(PNR_ALIGN_SCRIPT)) \
-  $(if $(filter 1,$(PNR_ROUTED_REPAIR_$(3))),POST_DETAIL_ROUTE_TCL=$(abspath $(PNR_ROUTED_REPAIR_SCRIPT))) \
+  $(if $(PNR_ROUTED_HOLD_MARGIN_$(3)),POST_DETAIL_ROUTE_TCL=$(abspath $(PNR_ROUTED_REPAIR_SCRIPT))) \
   OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(abspath $(5))/1_2_yosys.v -o $(abspath $(5))/1_2_yosys.sdc $(6)
 # $(call pnr_script,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,SCRIPT): an OpenROAD script in the flow's environment
 pnr_script = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(6)))
