@@ -40,12 +40,24 @@ EQUIV := eqcheck
 EQUIV_BUDGET_S ?= 7200
 # Findings of the reference that let an unknown value of the RTL match anything
 EQUIV_DONT_CARE := ^(x|undriven|full_case|parallel_case)\b
-# $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS[,BLACKBOXES]): REFERENCE.boxes lists the ports
-# of the black boxes, which are compared at their pins
+# $(call equiv_ref,TOP,PARAMS,FILELIST,REFERENCE,FINDINGS,LIBS[,BLACKBOXES[,BOX_NAMES]]): REFERENCE.boxes
+# lists the ports of the black boxes, which are compared at their pins. BOX_NAMES is as for synth_run, and
+# a box of several parameter sets is named by them either way.
 equiv_ref = $(SYNTH) ref --top $(1) $(addprefix -G,$(2)) $(addprefix --lib ,$(6)) $(addprefix --blackbox ,$(7)) \
-  -f $(3) -o $(4) --findings $(5)
+  $(if $(filter parameters,$(8)),--boxes-by-parameters) -f $(3) -o $(4) --findings $(5)
 # $(call equiv_boxes,REFERENCE): the modules that the reference keeps as black boxes, one a line
 equiv_boxes = sed -n 's/^module \([A-Za-z0-9_$$]*\).*/\1/p' $(1).boxes
+# $(call equiv_box_sets,REFERENCE): each black box as its name, its module and the parameters that it stands
+# for (NAME=VALUE), one box a line. A box named by parameters has a comment such as
+# "// m__hash: m #(.A(32'sh00000001), .B(...))", and a box without one stands for its module as it is.
+equiv_box_sets = awk ' \
+  /^\/\/ [A-Za-z0-9_$$]+: [A-Za-z0-9_$$]+ \#\(\..*\)$$/ { \
+    name = substr($$2, 1, length($$2) - 1); text = $$0; \
+    sub(/^[^\#]*\#\(\./, "", text); sub(/\)\)$$/, "", text); \
+    count = split(text, pairs, /\), \./); set[name] = $$3; \
+    for (i = 1; i <= count; i++) { pair = pairs[i]; sub(/\(/, "=", pair); set[name] = set[name] " " pair }; \
+    next }; \
+  /^module / { name = $$2; sub(/\(.*/, "", name); print name, (name in set ? set[name] : name) }' $(1).boxes
 # $(call equiv_job,TOP,LIBS,CLOCK,GOLDEN_X): the job, with the reference in ref/ and the netlist in net/
 equiv_job = printf '%s\n' \
   "input_paths:" \

@@ -1,4 +1,4 @@
-set options [dict create -params {} -blackboxes {} -dont_use {} -threads 1 -derate 0 -stages 0]
+set options [dict create -params {} -blackboxes {} -box_names modules -dont_use {} -threads 1 -derate 0 -stages 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -38,6 +38,12 @@ foreach parameter [dict get $options -params] {
 # Modules laid out apart stay instances, timed by their own Liberty models.
 foreach module [dict get $options -blackboxes] {
   lappend parameters -blackbox $module
+}
+
+# Under box names by parameters a box given parameters is written as module__hash, one name for each set
+# of values, so that the rows of one module have abstracts of their own.
+if {[dict get $options -box_names] eq "parameters"} {
+  lappend parameters -boxes_by_parameters
 }
 read_rtl -top $top {*}$parameters $sources
 

@@ -48,12 +48,14 @@ SYNTH_LINT_FLAGS := lint --rules chip --no-latches
 synth_lint = $(SYNTH) --run-record $(1) $(SYNTH_LINT_FLAGS) --top $(2) $(addprefix -G ,$(3)) \
   $(foreach model,$(5),--ours $(model) --blackbox $(basename $(notdir $(model)))) -f $(4)
 SYNTH_SCRIPT := tools/synth.tcl
-# $(call synth_run,RECORD,TOP,PARAMS,FILELIST,SDC,LIBS,DONT_USE,OUT_DIR,DERATE[,BLACKBOXES])
+# $(call synth_run,RECORD,TOP,PARAMS,FILELIST,SDC,LIBS,DONT_USE,OUT_DIR,DERATE[,BLACKBOXES[,BOX_NAMES]])
 # SYNTH_STAGES = 1 also writes the inner stages of synthesis to OUT_DIR/stages, which guide the equivalence
-# checker and leave the netlist as it is. BLACKBOXES are modules whose cells come from LIBS.
+# checker and leave the netlist as it is. BLACKBOXES are modules whose cells come from LIBS. BOX_NAMES is
+# modules (the default) or parameters, which names each box given parameters as equiv_ref does.
 SYNTH_STAGES ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
-  -libs "$(6)" -blackboxes "$(10)" -dont_use "$(7)" -threads $(SYNTH_THREADS) -stages $(SYNTH_STAGES) -out $(8)
+  -libs "$(6)" -blackboxes "$(10)" -box_names $(or $(11),modules) -dont_use "$(7)" -threads $(SYNTH_THREADS) \
+  -stages $(SYNTH_STAGES) -out $(8)
 SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
