@@ -19,20 +19,21 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS_$(PNR_UNIT)),$(PLATFORM_DI
 export GDS_ALLOW_EMPTY = fake.*
 
 # BLOCKS
-# The abstracts of the blocks are placed as macros, with a timing model for each corner.
-pnr_block_abstract = $(PNR_ABSTRACT_DIR)/$(1)/abstract/$(PNR_TOP_$(1))
+# The abstracts of the blocks are placed as macros, with a timing model for each corner. Each is read from
+# the unit's own folder, where it was copied under the name of its box in the unit's netlist.
 pnr_blocks := $(PNR_BLOCKS_$(PNR_UNIT))
-export ADDITIONAL_LEFS += $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block)).lef)
-export ADDITIONAL_GDS = $(foreach block,$(pnr_blocks),$(dir $(call pnr_block_abstract,$(block)))6_final.gds)
+pnr_box_dir := $(PNR_ABSTRACT_DIR)/$(PNR_UNIT)/blocks
+pnr_boxes := $(if $(pnr_blocks),$(or $(strip $(file < $(pnr_box_dir)/boxes.txt)),$(error \
+  PNR_UNIT '$(PNR_UNIT)' has blocks and no box names in $(pnr_box_dir)/boxes.txt)))
+export ADDITIONAL_LEFS += $(foreach box,$(pnr_boxes),$(pnr_box_dir)/$(box).lef)
+export ADDITIONAL_GDS = $(foreach box,$(pnr_boxes),$(pnr_box_dir)/$(box).gds)
 
 # CORNERS
 # The memory macros have one typical library, which serves both corners.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
-  $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block))_WC.lib)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
-  $(foreach block,$(pnr_blocks),$(call pnr_block_abstract,$(block))_BC.lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(foreach box,$(pnr_boxes),$(pnr_box_dir)/$(box)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(foreach box,$(pnr_boxes),$(pnr_box_dir)/$(box)_BC.lib)
 
 # LAYERS AND POWER GRID
 # Each level of the hierarchy keeps one metal layer more than the level below it. A block without

@@ -24,7 +24,8 @@ PNR_RESET_PORTS := rst_n=0
 PNR_RESET_DIR := $(BUILD_DIR)/pnr_reset
 # $(call pnr_synth,UNIT,DIR): the unit alone, into DIR/synth
 pnr_synth = $(call synth_run,$(2)/synth/record.json,$(PNR_TOP_$(1)),$(PNR_PARAMS_$(1)),$(RTL_LIST),$(SDC),$(SLOW_LIBS) \
-  $(call pnr_macro_libs,$(1)) $(call pnr_block_libs,$(1)),$(DONT_USE_CELLS),$(2)/synth,$(SYNTH_MARGIN),$(call pnr_block_tops,$(1))) \
+  $(call pnr_macro_libs,$(1)) $(call pnr_box_libs,$(1)),$(DONT_USE_CELLS),$(2)/synth,$(SYNTH_MARGIN),$(call pnr_block_modules,$(1)),$(call \
+  pnr_box_names,$(1))) \
   > $(2)/synth/synth.log 2>&1 || true; \
   grep -Eq '$(SYNTH_PASS)' $(2)/synth/record.json 2>/dev/null && test -s $(2)/synth/$(PNR_TOP_$(1)).v
 # $(call pnr_reset,UNIT,DIR): the reset bench on the netlist in DIR/synth, logged to DIR/reset/sim.log
@@ -46,6 +47,29 @@ pnr_holders = $(strip $(foreach unit,$(PNR_UNITS),$(if $(filter $(1),$(PNR_BLOCK
 pnr_abstract_dir = $(PNR_DIR)/$(1)/abstract
 pnr_block_tops = $(foreach block,$(PNR_BLOCKS_$(1)),$(PNR_TOP_$(block)))
 pnr_block_libs = $(foreach block,$(PNR_BLOCKS_$(1)),$(abspath $(call pnr_abstract_dir,$(block)))/$(PNR_TOP_$(block))_WC.lib)
+pnr_unique = $(if $(1),$(firstword $(1)) $(call pnr_unique,$(filter-out $(firstword $(1)),$(1))))
+pnr_block_modules = $(strip $(call pnr_unique,$(call pnr_block_tops,$(1))))
+# Several rows may lay out one module with other parameters. Synthesis and the equivalence reference of the
+# parent name each box that is given parameters by its set of values (module__hash), and a box without
+# parameters keeps the module's name. Each box must match exactly one block row of the same module and
+# parameters, whose abstract is copied to PNR_DIR/unit/blocks under the box name for the parent's flow.
+# Synthesis refuses a timing model under a name that it gives a box by parameters, so only the boxes
+# that keep their module's name are timed by their models there, and the others by its default guess at
+# the pins. The routed parent is timed with every model. The names are known only once the reference is
+# written, so pnr_box_libs reads them from map.txt (box, row, module, parameters) as the recipe runs.
+pnr_box_dir = $(PNR_DIR)/$(1)/blocks
+pnr_box_names = $(if $(PNR_BLOCKS_$(1)),parameters)
+pnr_box_libs = $(if $(PNR_BLOCKS_$(1)),$$(awk '$$1 == $$3 { print "$(abspath $(call pnr_box_dir,$(1)))/" $$1 "_WC.lib" }' \
+  $(call pnr_box_dir,$(1))/map.txt))
+# $(call pnr_box_count,UNIT,NETLIST,WHAT): in the layout recipe, each box must be instantiated as often in
+# NETLIST as in the reference
+pnr_box_count = [ -s $(call pnr_box_dir,$(1))/boxes.txt ] || fail "no box names in $(call pnr_box_dir,$(1))"; \
+  for box in $$(cat $(call pnr_box_dir,$(1))/boxes.txt 2>/dev/null); do \
+    in_ref=$$(grep -Ec "^ *$$box [^ ]+ +\(" $$dir/eq/ref/ref.v || true); \
+    in_net=$$(grep -Ec "^ *$$box [^ ]+ +\(" $(2) || true); \
+    [ "$$in_ref" -gt 0 ] && [ "$$in_ref" = "$$in_net" ] \
+      || fail "$$box is instantiated $$in_ref times in the reference and $$in_net times in $(3)"; \
+  done
 # A block is laid out before its parent when this call lays it out anyway or when it has no layout yet.
 pnr_block_layouts = $(foreach block,$(PNR_BLOCKS_$(1)),$(if \
   $(filter pnr-units pnr-$(block) pnr-layout-$(block),$(MAKECMDGOALS))$(if $(wildcard $(PNR_DIR)/$(block)/summary.txt),,missing),\
@@ -73,11 +97,12 @@ pnr-units: $(PNR_UNITS:%=pnr-%)
 # A unit passes only if its synthesized netlist leaves reset with the listed outputs known, every net is
 # routed, the router leaves no DRC violation, setup and hold slack are not negative at either corner,
 # every port but the clock has a minimum and a maximum delay, the clock keeps its period and the routed
-# netlist is proved equal to the RTL. A unit with blocks also needs every block passed, each block
-# instance kept as a box in both the reference and the routed netlist, and slack at the block pins at
-# both corners. The proof reads no block library, since a library cell would take the place of the box
-# and drop it from the box list. The run ends early only when synthesis or the flow leaves nothing to check, and the
-# summary shows a dash for every figure not reached. The layout itself ends without error once it has
+# netlist is proved equal to the RTL. A unit with blocks also needs every block passed, each box of the
+# reference matched to exactly one block, each box instantiated as often in the synthesized and routed
+# netlists as in the reference, and slack at the block pins at both corners. The proof reads no block library, since a
+# library cell would take the place of the box and drop it from the box list. The run ends early only
+# when the boxes of the reference and the blocks disagree, or synthesis or the flow leaves nothing to check,
+# and the summary shows a dash for every figure not reached. The layout itself ends without error once it has
 # written its summary, so that a parent still runs on the abstract of a failed block.
 pnr-%: pnr-layout-%
 	@[ -f $(RESULTS_DIR)/pnr_$*.pass ] || { echo "pnr $*: failed, see $(PNR_DIR)/$*/failures.txt"; exit 1; }
@@ -112,10 +137,31 @@ pnr-layout-%:
 	  [ -s $$file ] || { fail "no block abstract $$file"; finish; }; \
 	done; \
 	\
+	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
+	  box_dir=$(call pnr_box_dir,$*); \
+	  mkdir -p $$box_dir; \
+	  $(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) \
+	    $(call pnr_macro_libs,$*),$(call pnr_block_modules,$*),$(call pnr_box_names,$*)) > $$dir/eq/ref.log 2>&1 \
+	    || { fail "no equivalence reference, see $$dir/eq/ref.log"; finish; }; \
+	  { $(call equiv_box_sets,$$dir/eq/ref/ref.v); } > $$box_dir/reference_all.txt \
+	    || { fail "no box list with $$dir/eq/ref/ref.v"; finish; }; \
+	  awk '!index(" $(strip $(PNR_MACROS_$*)) ", " " $$1 " ")' $$box_dir/reference_all.txt > $$box_dir/reference.txt; \
+	  python3 syn/pnr/block_names.py --boxes $$box_dir/reference.txt --abstracts $(PNR_DIR) --corners $(PNR_CORNERS) \
+	    $(foreach block,$(PNR_BLOCKS_$*),--block "$(block) $(PNR_TOP_$(block)) $(PNR_PARAMS_$(block))") \
+	    --out $$box_dir > $$box_dir/names.log 2>&1 \
+	    || { while read -r line; do fail "$$line"; done < $$box_dir/names.log; \
+	      [ -s $$box_dir/names.log ] || fail "no block names, see $$box_dir"; finish; }; \
+	fi; \
+	\
 	start=$$(date +%s); \
 	synthesized=yes; { $(call pnr_synth,$*,$$dir); } || synthesized=no; \
 	synth_s=$$(( $$(date +%s) - start )); \
 	[ $$synthesized = yes ] || { fail "synthesis failed, see $$dir/synth/synth.log"; finish; }; \
+	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
+	  found=$${#failures[@]}; \
+	  $(call pnr_box_count,$*,$$dir/synth/$(PNR_TOP_$*).v,the synthesized netlist); \
+	  [ $${#failures[@]} -eq $$found ] || finish; \
+	fi; \
 	\
 	if [ -n "$(PNR_RESET_OUTPUTS_$*)" ]; then \
 	  { $(call pnr_reset,$*,$$dir); } && reset=known \
@@ -186,18 +232,11 @@ pnr-layout-%:
 	\
 	start=$$(date +%s); \
 	cp $$results/6_final.v $$dir/eq/net/$(PNR_TOP_$*).v; \
-	$(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*),$(call pnr_block_tops,$*)) \
-	  > $$dir/eq/ref.log 2>&1 || fail "no equivalence reference, see $$dir/eq/ref.log"; \
-	if [ -n "$(PNR_BLOCKS_$*)" ]; then \
-	  boxes=$$( { $(call equiv_boxes,$$dir/eq/ref/ref.v) || echo "(no box list)"; } | grep -vxF -e '' $(addprefix -e ,$(PNR_MACROS_$*)) | sort | xargs); \
-	  [ "$$boxes" = "$$(printf '%s\n' $(call pnr_block_tops,$*) | sort -u | xargs)" ] \
-	    || fail "the reference boxes '$$boxes', not the blocks '$(call pnr_block_tops,$*)'"; \
-	  for top in $(call pnr_block_tops,$*); do \
-	    in_ref=$$(grep -Ec "^ *$$top [^ ]+ +\(" $$dir/eq/ref/ref.v || true); \
-	    in_net=$$(grep -Ec "^ *$$top [^ ]+ +\(" $$dir/eq/net/$(PNR_TOP_$*).v || true); \
-	    [ "$$in_ref" -gt 0 ] && [ "$$in_ref" = "$$in_net" ] \
-	      || fail "$$top is instantiated $$in_ref times in the reference and $$in_net times in the routed netlist"; \
-	  done; \
+	if [ -z "$(PNR_BLOCKS_$*)" ]; then \
+	  $(call equiv_ref,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(RTL_LIST),$$dir/eq/ref/ref.v,$$dir/eq/ref/findings.txt,$(SLOW_LIBS) $(call pnr_macro_libs,$*)) \
+	    > $$dir/eq/ref.log 2>&1 || fail "no equivalence reference, see $$dir/eq/ref.log"; \
+	else \
+	  $(call pnr_box_count,$*,$$dir/eq/net/$(PNR_TOP_$*).v,the routed netlist); \
 	fi; \
 	golden_x=free; \
 	grep -Eq '$(EQUIV_DONT_CARE)' $$dir/eq/ref/findings.txt 2>/dev/null && golden_x=dont_care; \
