@@ -248,8 +248,9 @@ class tb_tests;
     return entry;
   endfunction
 
-  // irq must follow the push errors and the enables that the register test last wrote
-  logic [31:0] push_error_enable;
+  // irq must follow the push errors and the enables that the register test last wrote, which are clear
+  // when the push checks start
+  logic [31:0] push_error_enable = 0;
 
   task automatic expect_irq(logic [31:0] error, string what);
     bit wanted = (error & push_error_enable) != 0;
