@@ -196,19 +196,27 @@ PNR_RESET_WHEN_ctx := rot_ld.valid=rot_ld.entry,rot_ld.beat llr_ld.valid=llr_ld.
 PNR_UNITS += qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11) cordic_chain lll_qrot lll_qstore ingress_ch ingress_ch_rows ingress_re ingress_apr job_table ctx_write \
   fifo_job fifo_entry fifo_side fifo_llr
 
-# QR array, boundary cell with its CORDIC chains and gain compensation
+# QR array, boundary cell with its CORDIC chains and gain compensation. It keeps its two gain
+# compensations flat, since its flat proof takes minutes and the reset bench still checks out_valid.
 PNR_TOP_qrd_boundary := tgl_qrd_boundary
 PNR_PARAMS_qrd_boundary :=
 PNR_UTIL_qrd_boundary := 40
 PNR_MACROS_qrd_boundary :=
 PNR_RESET_OUTPUTS_qrd_boundary := out_valid
 
-# QR array, internal unit 0 with its CORDIC chains and gain compensation
+# A flat unit took 1 to 2 hours to prove, almost all of it in the six gain compensations, so every
+# internal unit holds them as blocks of the two parameter sets it uses (gain_comp_addend and
+# gain_comp_plain). Its netlist then holds boxes, which the reset bench cannot simulate, so no reset
+# outputs are listed. out_valid left reset known in the flat layouts.
+qrd_unit_blocks := gain_comp_addend gain_comp_plain
+
+# QR array, internal unit 0 with its CORDIC chains, and its six gain compensations as blocks
 PNR_TOP_qrd_unit := tgl_qrd_unit
 PNR_PARAMS_qrd_unit := UNIT=0
 PNR_UTIL_qrd_unit := 40
 PNR_MACROS_qrd_unit :=
-PNR_RESET_OUTPUTS_qrd_unit := out_valid
+PNR_BLOCKS_qrd_unit := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit :=
 
 # The other internal units differ from unit 0 only in the schedule tables that UNIT selects (slots,
 # token taps and the unit that feeds each slot), so each is a module of its own and needs a layout of
@@ -219,77 +227,88 @@ PNR_TOP_qrd_unit1 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit1 := UNIT=1
 PNR_UTIL_qrd_unit1 := 40
 PNR_MACROS_qrd_unit1 :=
-PNR_RESET_OUTPUTS_qrd_unit1 := out_valid
+PNR_BLOCKS_qrd_unit1 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit1 :=
 
 # QR array, internal unit 2
 PNR_TOP_qrd_unit2 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit2 := UNIT=2
 PNR_UTIL_qrd_unit2 := 40
 PNR_MACROS_qrd_unit2 :=
-PNR_RESET_OUTPUTS_qrd_unit2 := out_valid
+PNR_BLOCKS_qrd_unit2 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit2 :=
 
 # QR array, internal unit 3
 PNR_TOP_qrd_unit3 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit3 := UNIT=3
 PNR_UTIL_qrd_unit3 := 40
 PNR_MACROS_qrd_unit3 :=
-PNR_RESET_OUTPUTS_qrd_unit3 := out_valid
+PNR_BLOCKS_qrd_unit3 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit3 :=
 
 # QR array, internal unit 4
 PNR_TOP_qrd_unit4 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit4 := UNIT=4
 PNR_UTIL_qrd_unit4 := 40
 PNR_MACROS_qrd_unit4 :=
-PNR_RESET_OUTPUTS_qrd_unit4 := out_valid
+PNR_BLOCKS_qrd_unit4 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit4 :=
 
 # QR array, internal unit 5
 PNR_TOP_qrd_unit5 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit5 := UNIT=5
 PNR_UTIL_qrd_unit5 := 40
 PNR_MACROS_qrd_unit5 :=
-PNR_RESET_OUTPUTS_qrd_unit5 := out_valid
+PNR_BLOCKS_qrd_unit5 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit5 :=
 
 # QR array, internal unit 6
 PNR_TOP_qrd_unit6 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit6 := UNIT=6
 PNR_UTIL_qrd_unit6 := 40
 PNR_MACROS_qrd_unit6 :=
-PNR_RESET_OUTPUTS_qrd_unit6 := out_valid
+PNR_BLOCKS_qrd_unit6 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit6 :=
 
 # QR array, internal unit 7
 PNR_TOP_qrd_unit7 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit7 := UNIT=7
 PNR_UTIL_qrd_unit7 := 40
 PNR_MACROS_qrd_unit7 :=
-PNR_RESET_OUTPUTS_qrd_unit7 := out_valid
+PNR_BLOCKS_qrd_unit7 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit7 :=
 
 # QR array, internal unit 8
 PNR_TOP_qrd_unit8 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit8 := UNIT=8
 PNR_UTIL_qrd_unit8 := 40
 PNR_MACROS_qrd_unit8 :=
-PNR_RESET_OUTPUTS_qrd_unit8 := out_valid
+PNR_BLOCKS_qrd_unit8 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit8 :=
 
 # QR array, internal unit 9
 PNR_TOP_qrd_unit9 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit9 := UNIT=9
 PNR_UTIL_qrd_unit9 := 40
 PNR_MACROS_qrd_unit9 :=
-PNR_RESET_OUTPUTS_qrd_unit9 := out_valid
+PNR_BLOCKS_qrd_unit9 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit9 :=
 
 # QR array, internal unit 10
 PNR_TOP_qrd_unit10 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit10 := UNIT=10
 PNR_UTIL_qrd_unit10 := 40
 PNR_MACROS_qrd_unit10 :=
-PNR_RESET_OUTPUTS_qrd_unit10 := out_valid
+PNR_BLOCKS_qrd_unit10 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit10 :=
 
 # QR array, internal unit 11
 PNR_TOP_qrd_unit11 := tgl_qrd_unit
 PNR_PARAMS_qrd_unit11 := UNIT=11
 PNR_UTIL_qrd_unit11 := 40
 PNR_MACROS_qrd_unit11 :=
-PNR_RESET_OUTPUTS_qrd_unit11 := out_valid
+PNR_BLOCKS_qrd_unit11 := $(qrd_unit_blocks)
+PNR_RESET_OUTPUTS_qrd_unit11 :=
 
 # CORDIC chain with the one-iteration head stage, in vectoring mode
 PNR_TOP_cordic_chain := tgl_cordic_chain
@@ -459,3 +478,37 @@ PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_RESET_OUTPUTS_lll_engine :=
+
+# The gain compensations of the QR array are laid out as blocks of its internal units, one row per
+# parameter set. Every parameter that the units set is listed, so that each box of a unit matches its
+# row. The boundary cell uses the same two sets and keeps them flat.
+PNR_UNITS += gain_comp_addend gain_comp_plain
+
+# CORDIC gain compensation with the addend folded in, as for the first rotation of an internal unit
+PNR_TOP_gain_comp_addend := tgl_gain_comp
+PNR_PARAMS_gain_comp_addend := W=28 ITER=15 FOLD_ITER=1 ADDEND=1
+PNR_UTIL_gain_comp_addend := 40
+PNR_MACROS_gain_comp_addend :=
+PNR_RESET_OUTPUTS_gain_comp_addend :=
+
+# CORDIC gain compensation without an addend, as for the state and x words of an internal unit
+PNR_TOP_gain_comp_plain := tgl_gain_comp
+PNR_PARAMS_gain_comp_plain := W=28 ITER=15 FOLD_ITER=1 ADDEND=0
+PNR_UTIL_gain_comp_plain := 40
+PNR_MACROS_gain_comp_plain :=
+PNR_RESET_OUTPUTS_gain_comp_plain :=
+
+# The QR array is laid out on its boundary cell, its twelve internal units and its reciprocal as
+# blocks, three levels deep, so tgl_qrd keeps M7 alone over the units.
+PNR_UNITS += qrd
+
+# QR array, row accept, array input, tokens and output buffer around its blocks. Each unit has about
+# 3,200 pins, most of them words that reach every unit (the row words, the outputs of every unit and
+# the tokens), and these run in the channels and on M7 alone over the blocks, so the die is given more
+# room between the blocks than 40 % utilization leaves.
+PNR_TOP_qrd := tgl_qrd
+PNR_PARAMS_qrd :=
+PNR_UTIL_qrd := 30
+PNR_MACROS_qrd :=
+PNR_BLOCKS_qrd := qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11) nr_recip
+PNR_RESET_OUTPUTS_qrd :=
