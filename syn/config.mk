@@ -54,7 +54,9 @@ endif
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))
 export MACRO_PLACEMENT_TCL = $(addprefix $(dir $(DESIGN_CONFIG))../,$(PNR_PLACEMENT_$(PNR_UNIT)))
-export MACRO_PLACE_HALO = 2 2
+# A unit may keep a wider ring free of cells around its macros and blocks, in um (x y), where the nets
+# that cross a block's edge need the tracks that cells would take.
+export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(PNR_UNIT)),2 2)
 
 # PINS
 # A unit with more ports than its edge holds at the platform's setting lists its own pin layers and the

@@ -198,9 +198,12 @@ PNR_UNITS += qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11)
 
 # QR array, boundary cell with its CORDIC chains and gain compensation. It keeps its two gain
 # compensations flat, since its flat proof takes minutes and the reset bench still checks out_valid.
+# Its direction and negate words reach every internal unit, and at 40 % utilization the parent could
+# not bring them over the cell's edge (2,336 nets on 1,943 tracks), so the cell is laid out at 20 %,
+# which gives its edge about 1.4 times the length for its 1,797 pins.
 PNR_TOP_qrd_boundary := tgl_qrd_boundary
 PNR_PARAMS_qrd_boundary :=
-PNR_UTIL_qrd_boundary := 40
+PNR_UTIL_qrd_boundary := 20
 PNR_MACROS_qrd_boundary :=
 PNR_RESET_OUTPUTS_qrd_boundary := out_valid
 
@@ -505,10 +508,18 @@ PNR_UNITS += qrd
 # QR array, row accept, array input, tokens and output buffer around its blocks. Each unit has about
 # 3,200 pins, most of them words that reach every unit (the row words, the outputs of every unit and
 # the tokens), and these run in the channels and on M7 alone over the blocks, so the die is given more
-# room between the blocks than 40 % utilization leaves.
+# room between the blocks than 40 % utilization leaves. A ring of 8 um around each block stays free
+# of cells, so that the nets that cross a block's edge keep its tracks.
 PNR_TOP_qrd := tgl_qrd
 PNR_PARAMS_qrd :=
 PNR_UTIL_qrd := 30
+PNR_HALO_qrd := 8 8
 PNR_MACROS_qrd :=
 PNR_BLOCKS_qrd := qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11) nr_recip
 PNR_RESET_OUTPUTS_qrd :=
+
+# ORDER
+# make starts the rows in list order, so a parallel pass ends soonest when the longest layouts and the
+# blocks of the two deepest parents start first. A PNR_UNITS given on the command line keeps its order.
+pnr_first := lll_loop lll_final lll_qstore lll_qrot iter ctx gain_comp_addend gain_comp_plain qrd_boundary nr_recip
+PNR_UNITS := $(foreach unit,$(pnr_first),$(filter $(unit),$(PNR_UNITS))) $(filter-out $(pnr_first),$(PNR_UNITS))
