@@ -3,7 +3,31 @@ Design
 
 Tangelo-MIMO is built as two pipelines that meet in a context store. Context preparation turns one channel matrix per PRB and DMRS occasion into a context: the sorted, MMSE-extended QR of the channel, the displacement of the shifted and scaled lattice, and the derived fields every consumer needs. The RE path rotates each received vector with its context, searches the real-valued tree with a K-best search, and turns the candidate list into max-log LLRs. Everything runs on one clock of 368.64 MHz, and the RE path accepts one RE every 4 cycles whatever the job parameters.
 
-Lattice reduction with its bounds (``LR_EN``) and the iterative pass (``ITER_EN``) are build options, both on by default. Three builds ship: the full build, the build without reduction and the build without the iterative pass. Without reduction, the QR outputs go to the context store as they are, with ``T = I`` and the bounds of the constellation.
+Lattice reduction with its bounds (``LR_EN``) and the iterative pass (``ITER_EN``) are build options, both on by default. ``tgl_top`` has five parameters:
+
+==============  =======  ==============================================================
+Parameter       Default  Meaning
+==============  =======  ==============================================================
+LR_EN           1        lattice reduction and bounds
+ITER_EN         1        iterative pass
+NUM_PRB_P       273      PRBs per bank, the descriptor's PRB limit and BUILD[31:16]
+JOB_DEPTH_P     512      depth of the job table
+RE_CREDITS_P    64       detected REs that the result buffer of egress holds
+==============  =======  ==============================================================
+
+The last three keep their defaults in every shipped build. Only the proofs set smaller values, on the units that take them. Three builds ship:
+
+=========================  ==========================  ==============================================================
+Build                      Parameters                  Leaves out
+=========================  ==========================  ==============================================================
+full                       ``LR_EN=1 ITER_EN=1``       nothing
+nolr                       ``LR_EN=0 ITER_EN=1``       ``tgl_lll``, ``tgl_bounds``, the transform memory of the
+                                                       context store and the back-transform of ``tgl_llr``
+noiter                     ``LR_EN=1 ITER_EN=0``       ``tgl_iter``, the a priori side of ``tgl_ingress``, the store
+                                                       path of ``tgl_llr`` and the rescored path of ``tgl_egress``
+=========================  ==========================  ==============================================================
+
+Without reduction, the QR outputs go to the context store as they are, with ``T = I`` and the bounds of the constellation, and the LLR unit takes ``x = z``. Without the iterative pass, ``s_apr_tready`` stays low and store and rescore jobs are rejected at the push.
 
 Units
 -----
@@ -72,7 +96,7 @@ LLR                permutation, sigma^2, 1/sigma^2, error,      one word
 transform          T and T^-1 (reduction builds only)           8 words of 512 bits
 =================  ===========================================  =========================
 
-The rotation memory keeps the 18 words of a context in two banks by word parity, each with its own address register. A consumer load reads the banks in turn, so a context write waits at most one cycle, and no address select fans out to the whole memory. The transform memory is read only by readback.
+The rotation memory keeps the 18 words of a context in two banks by word parity, each with its own address register. A consumer load reads the banks in turn, so a context write waits at most one cycle, and no address select fans out to the whole memory. The transform memory is banked the same way. The LLR load reads its four words of ``T`` after the LLR word, and the four words of ``T^-1`` are read only by readback.
 
 Consumers cache two contexts each (current and next run). RE ingress triggers the loads of run m when run m-1 starts, and admits run m no earlier than 48 cycles after the trigger. The store then writes each consumer's entry at a fixed offset from the trigger, chosen so that the entry is never written while a RE of an earlier run on the same entry can still read it. At full rate the trigger of a run coincides with the first RE of the run before, so PRB and job boundaries cost no cycle.
 
@@ -94,11 +118,11 @@ egress, to the last beat of a two-beat RE taken        6          4
 total                                                  209        213
 =====================================================  =========  =======
 
-The requirement is 224 cycles. The README gives the worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 (``make test``, test ``top_full_latency_resident``). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
+The requirement is 224 cycles. The worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 is 218 cycles (``make test``, test ``top_full_latency_resident``, at 9e1ff3d). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 
-The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 480,522 of the full build's 718,678 registers (``make synth``, counted by instance path in the netlist).
+The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 480,522 of the full build's 718,678 registers (``make synth`` at b8a9cc3, counted by instance path in the netlist).
 
 Context preparation timing
 --------------------------
@@ -117,7 +141,7 @@ READY, and write holds for consumer loads                       held
 total                                               1,024       1,021 bound
 ==================================================  ==========  ==========
 
-The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``unit_lll``). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 958 cycles on cap-heavy channels at one matrix per 336 cycles.
+The Design column gives derived figures, except the QR array's 412 cycles (``make test``, test ``unit_qrd``) and the 529 cycles seen in the reduction (``make test``, test ``unit_lll``), both measured at 9e1ff3d. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``make test``, test ``unit_lll``, at 9e1ff3d). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 954 cycles on cap-heavy channels at one matrix per 336 cycles (``make test`` at 9e1ff3d).
 
 Context store write stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,7 +173,7 @@ Our sources send the beats of a context back to back. A load window can then put
 QR array
 --------
 
-The array follows the triangular systolic structure: 8 boundary cells and 28 internal cells for R, extended by 16 columns that turn the appended identity into Q1^H and one column that carries the displacement. Instead of feeding the eight extension rows sigma I, the array state starts at R = sigma I and at sigma (1 + j) in the displacement column for each used layer. Each boundary cell runs two vectoring CORDICs (the phase of the incoming element, then the Givens angle), and each internal cell three rotations driven by the boundary's direction bits. The 164 cells are folded onto 12 cell units of three CORDIC engines each and a boundary unit of two, 38 engines in all, by a static schedule (``rtl/tgl_qrd_sched_pkg.sv``, generated by ``dv/unit/qrd/gen_sched.py``). The plan called for about 32 engines and a row every 16 cycles. Under the pipelining rule of one multiply or two adds per stage, a 16-cycle row period gives about 409 cycles of latency, so we took 15 cycles and the engines that period needs.
+The array follows the triangular systolic structure: 8 boundary cells and 28 internal cells for R, extended by 16 columns that turn the appended identity into Q1^H and one column that carries the displacement. Instead of feeding the eight extension rows sigma I, the array state starts at R = sigma I and at sigma (1 + j) in the displacement column for each used layer. Each boundary cell runs two vectoring CORDICs (the phase of the incoming element, then the Givens angle), and each internal cell three rotations driven by the boundary's direction bits. The 164 internal cells are folded onto 12 cell units of three CORDIC engines each, and the 8 boundary cells onto a boundary unit of two, 38 engines in all, by a static schedule (``rtl/tgl_qrd_sched_pkg.sv``, generated by ``dv/unit/qrd/gen_sched.py``). A row every 16 cycles would need about 32 engines, but under the pipelining rule of one multiply or two adds per stage it gives about 409 cycles of latency, so we took 15 cycles and the engines that period needs.
 
 Lattice reduction
 -----------------
@@ -195,7 +219,7 @@ A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 547 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547. We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547 (``make test`` at 9e1ff3d). We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------

@@ -105,35 +105,39 @@ Registers
 
 Registers are 32 bits wide at 4-byte aligned addresses. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. Fields not listed read as 0 and ignore writes.
 
-=======  ============  ======  =====================================================
-Offset   Name          Access  Description
-=======  ============  ======  =====================================================
-0x000    ID            RO      0x54474C4D
-0x004    BUILD         RO      [0] reduction present, [1] iterative pass present, [31:16] PRBs per bank
-0x008    CTRL          RW      [0] SOFT_RESET, [1] RESTART, both write 1 to act and read 0
-0x00C    STATUS        RO      see below
-0x010    ERROR         W1C     sticky error bits, see below
-0x014    EVENT         W1C     [0] JOB_DONE
-0x018    IRQ_ERR_EN    RW      one enable per ERROR bit
-0x01C    IRQ_EVT_EN    RW      one enable per EVENT bit
-0x020    JOB_PRB       RW      [8:0] first PRB, [24:16] PRB count
-0x024    JOB_CFG       RW      [3:0] layers, [8:4] ports, [13:12] modulation, [19:16] K, [21:20] pass type, [24] bank, [31:28] symbols
-0x028    JOB_LLL       RW      [7:0] swap cap, 16 after reset
-0x02C    JOB_WIN       RW      [10:0] window base
-0x030    JOB_TAG       RW      [7:0] tag
-0x034    JOB_PUSH      WO      any write pushes the job; reads return 0
-0x038    JOB_LAST      RO      [8:0] table slot of the last accepted job, [31] set once a job was accepted
-0x040    CNT_RE_IN     RO      REs admitted to detection
-0x044    CNT_RE_OUT    RO      REs that left m_llr
-0x048    CNT_MATRIX    RO      matrices accepted
-0x04C    CNT_JOB_DONE  RO      jobs whose last beat left m_llr
-0x050    CNT_LLL_CAP   RO      contexts whose reduction reached its swap cap
-0x060    CTX_ADDR      RW      [8:0] PRB, [9] bank, [15:12] field, [27:16] word
-0x064    CTX_DATA      RO      the context word at CTX_ADDR
-0x068    CTX_STATE     RO      [1:0] state of the context at CTX_ADDR, [24:16] owning slot
-=======  ============  ======  =====================================================
+=======  ============  ======  ==========  =====================================================
+Offset   Name          Access  Reset       Description
+=======  ============  ======  ==========  =====================================================
+0x000    ID            RO      0x54474C4D  identifier (``TGLM``)
+0x004    BUILD         RO      see below   [0] reduction present, [1] iterative pass present, [31:16] PRBs per bank
+0x008    CTRL          RW      0           [0] SOFT_RESET, [1] RESTART, both write 1 to act and read 0
+0x00C    STATUS        RO      0x00000004  see below
+0x010    ERROR         W1C     0           sticky error bits, see below
+0x014    EVENT         W1C     0           [0] JOB_DONE
+0x018    IRQ_ERR_EN    RW      0           one enable per ERROR bit, [11:0]
+0x01C    IRQ_EVT_EN    RW      0           one enable per EVENT bit, [0]
+0x020    JOB_PRB       RW      0           [8:0] first PRB, [24:16] PRB count
+0x024    JOB_CFG       RW      0           [3:0] layers, [8:4] ports, [13:12] modulation, [19:16] K, [21:20] pass type, [24] bank, [31:28] symbols
+0x028    JOB_LLL       RW      0x00000010  [7:0] swap cap
+0x02C    JOB_WIN       RW      0           [10:0] window base
+0x030    JOB_TAG       RW      0           [7:0] tag
+0x034    JOB_PUSH      WO      0           any write pushes the job, reads return 0
+0x038    JOB_LAST      RO      0           [8:0] table slot of the last accepted job, [31] set once a job was accepted
+0x040    CNT_RE_IN     RO      0           REs admitted to detection
+0x044    CNT_RE_OUT    RO      0           REs whose last beat left m_llr
+0x048    CNT_MATRIX    RO      0           matrices that claimed a context
+0x04C    CNT_JOB_DONE  RO      0           jobs whose last beat left m_llr
+0x050    CNT_LLL_CAP   RO      0           contexts whose reduction reached its swap cap
+0x060    CTX_ADDR      RW      0           [8:0] PRB, [9] bank, [15:12] field, [27:16] word
+0x064    CTX_DATA      RO      \-          the context word at CTX_ADDR
+0x068    CTX_STATE     RO      \-          [1:0] state of the context at CTX_ADDR, [24:16] owning slot
+=======  ============  ======  ==========  =====================================================
+
+BUILD reads 0x01110003 in the full build, 0x01110002 in the build without reduction and 0x01110001 in the build without the iterative pass.
 
 The job registers are shadows. A push copies all of them into the job table at once, and they keep their values, so a host changes only what differs between jobs. Modulation is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM and 3 for 256-QAM. The pass type is 0 for detect, 1 for detect and store, 2 for rescore. The counters are 32 bits and wrap.
+
+``CNT_RE_IN`` also counts the erasures that an early TLAST puts in place of a job's missing REs, and it never counts an RE of a rescore job, which does not pass detection. ``CNT_RE_OUT`` counts the REs of every job, rescored REs and erasures included. A job that a soft reset closes (see Resets) counts in neither ``CNT_RE_OUT`` nor ``CNT_JOB_DONE`` and sets no ``JOB_DONE``.
 
 STATUS
     ``[1:0]`` phase (0 running, 1 draining, 2 in soft reset, 3 flushing), ``[2]`` job table empty, ``[3]`` job table full, ``[6:4]`` what the oldest job waits on (0 nothing, 1 s_ch, 2 s_re, 3 s_apr, 4 a context, 5 m_llr), ``[25:16]`` number of jobs in the table.
@@ -143,10 +147,10 @@ STATUS
 ERROR
     ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
 
-``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set.
+``irq`` is high while any ERROR bit and its enable, or any EVENT bit and its enable, are both set. It comes from a register, so it rises and falls one cycle after the bits and enables that drive it.
 
 Context readback
-    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note in two's complement where signed. A 16-bit value fills its half and an 8-bit value its byte, and a wider value sits in the low bits of its word. Bits of a word that hold no value read 0, and so do the words and fields that the table does not list.
+    ``CTX_DATA`` returns 32-bit word ``word`` of field ``field`` of the context at (bank, PRB). Values are those of the numerics note in two's complement where signed. A 16-bit value fills its half and an 8-bit value its byte, and a wider value sits in the low bits of its word. Bits of a word that hold no value read 0, and so do the words and fields that the table does not list and every word of a PRB at or above 273.
 
     =====  ===========================  ================================================================
     Field  Content                      Words
@@ -197,7 +201,7 @@ A noise variance of zero is valid. It gives no regularization and the saturated 
 Resets
 ------
 
-``rst_n`` resets the whole block and is synchronous. It must be held low for at least two cycles. From the first rising edge at which it is sampled low until it is high again, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. In the cycle before that edge the outputs still follow the state before the reset, and a transfer made in it is lost with that state. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
+``rst_n`` resets the whole block and is synchronous. It must be held low for at least two cycles. In every cycle in which it is low, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low, because these outputs are gated with ``rst_n``. No transfer therefore takes place while ``rst_n`` is low. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
 
 Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 
@@ -205,7 +209,9 @@ Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapat
 2. Soft reset. The datapath and the job table are held in reset for 16 cycles. Every ``tready`` is low and ``m_llr_tvalid`` is low.
 3. Flushing. s_ch and s_re, and s_apr in a build with the iterative pass, accept every beat and drop it, and pushes are rejected with PUSH_BLOCKED. The host stops its sources, waits for the beats they still present to drain, and writes ``CTRL.RESTART``. The block then runs normally with an empty job table.
 
-Flushing exists because a source may be presenting a beat when the soft reset starts, and AXI4-Stream does not allow it to withdraw that beat. Without the flush, the stale beat would be taken as the first beat of the next job. The register interface stays available throughout a soft reset. A write of ``SOFT_RESET`` while one runs has no effect.
+``JOB_LAST`` keeps the slot of the last job accepted before the soft reset, and the first job accepted after the restart takes slot 0.
+
+Flushing exists because a source may be presenting a beat when the soft reset starts, and AXI4-Stream does not allow it to withdraw that beat. Without the flush, the stale beat would be taken as the first beat of the next job. The register interface stays available throughout a soft reset. A write of ``SOFT_RESET`` while one runs has no effect, and so has a write of ``RESTART`` outside the flushing phase.
 
 Performance
 -----------

@@ -172,7 +172,7 @@ The loop
     With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` times.
 
 Final size reduction
-    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made and sets OVERFLOW (in addition to a status from the loop). The lower groups still run.
+    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made and sets OVERFLOW (in addition to a status from the loop). The lower groups still run.
 
 Status
     ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
