@@ -15,7 +15,7 @@ JOB_DEPTH_P     512      depth of the job table
 RE_CREDITS_P    64       detected REs that the result buffer of egress holds
 ==============  =======  ==============================================================
 
-The last three keep their defaults in every shipped build. Only the proofs set smaller values, on the units that take them. Three builds ship:
+The last three keep their defaults in every shipped build. Smaller sizes are set only on units, by the proofs and by the layout of the context store. Three builds ship:
 
 =========================  ==========================  ==============================================================
 Build                      Parameters                  Leaves out
