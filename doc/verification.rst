@@ -243,7 +243,7 @@ These are not checked at the top level:
 
 * the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment), and that of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
 * counters wrapping past 2^32;
-* CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
+* CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * heavy backpressure on the build without reduction beyond ``layers_back_to_back_backpressure``, since ``credits_full`` does not run there.
 
