@@ -103,7 +103,7 @@ Descriptor validation
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned addresses. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. Fields not listed read as 0 and ignore writes.
+Registers are 32 bits wide at 4-byte aligned addresses. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. A write to an RO register returns ``OKAY`` and changes nothing. Fields not listed read as 0 and ignore writes.
 
 =======  ============  ======  ==========  =====================================================
 Offset   Name          Access  Reset       Description
