@@ -43,7 +43,9 @@ module tgl_llr
   localparam int SCALED_W = MPRIME_W + LLR_SCALE_W;
   localparam int DIFF_W = SCALED_W + 1;
   localparam int LLR_SHIFT = 22;
-  localparam int QUOT_W = DIFF_W - LLR_SHIFT;
+  localparam int ROUND_BIAS = 1 << (LLR_SHIFT - 1);
+  localparam int SPLIT = LLR_SHIFT + LLR_W - 1;  // (LLR_CLAMP + 1) << LLR_SHIFT is 2^SPLIT
+  localparam int HIGH_W = DIFF_W - SPLIT;
   localparam int BASE_W = $bits(llr_base_t);
 
   // STAGES
@@ -58,12 +60,17 @@ module tgl_llr
     $error("tgl_llr: pipeline depth %0d differs from LLR_LAT %0d", PIPE_DEPTH, LLR_LAT);
   end
 
+  if (LLR_CLAMP != (1 << (LLR_W - 1)) - 1) begin : g_clamp_error
+    $error("tgl_llr: clamp %0d is not the largest %0d-bit quotient", LLR_CLAMP, LLR_W);
+  end
+
   if (LAYERS < 2 || LAYERS > MAX_LAYERS || LAYERS % 2 != 0) begin : g_layers_error
     $error("tgl_llr: %0d layers, expected an even count up to %0d", LAYERS, MAX_LAYERS);
   end
 
   typedef logic signed [MPRIME_W-1:0] mprime_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [LEVELS-1:0][LABELS-1:0] labels_t;
   typedef logic signed [LEVEL_BITS-1:0] level_t;
 
@@ -352,6 +359,7 @@ module tgl_llr
   mprime_t                                         min_mprime [    2] [LEVELS][LABELS];
   logic    [SLOT_BITS-1:0]                         min_slot   [    2] [LEVELS][LABELS];
   scaled_t                                         cand_scaled[MAX_K];
+  diff_t                                           cand_biased[MAX_K];
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < 2; v++) begin
@@ -378,12 +386,15 @@ module tgl_llr
     end
   end
 
+  // The minuend of the pair differences is held apart with the round bias added, so the
+  // differences have two inputs and each register drives half of their fan-out.
   always_ff @(posedge clk) begin
     if (tag_valid[BEST_STAGE]) begin
       for (int c = 0; c < CANDS; c++) begin
-        cand_scaled[{
-          tag[BEST_STAGE].beat, 1'(c)
-        }] <= (scaled_t'(partial_high[c]) <<< HALF_SC_W) + scaled_t'(partial_low[c]);
+        scaled_t scaled;
+        scaled = (scaled_t'(partial_high[c]) <<< HALF_SC_W) + scaled_t'(partial_low[c]);
+        cand_scaled[{tag[BEST_STAGE].beat, 1'(c)}] <= scaled;
+        cand_biased[{tag[BEST_STAGE].beat, 1'(c)}] <= DIFF_W'(scaled) + DIFF_W'(ROUND_BIAS);
       end
     end
   end
@@ -403,28 +414,48 @@ module tgl_llr
   end
 
   // FINAL 1: DIFFERENCES OF CANDIDATE PAIRS
-  // Every ordered pair of candidates gets its clamped LLR, and the minima only select one. This
-  // keeps the slot multiplexer out of the wide subtraction.
-  logic        [    LLR_W-1:0]                         pair_llr   [MAX_K][ MAX_K];
-  logic        [          1:0][LEVELS-1:0][LABELS-1:0] final_has;
-  logic        [SLOT_BITS-1:0]                         final_slot [    2][LEVELS] [LABELS];
-  logic signed [   DIFF_W-1:0]                         round_bias;
-
-  assign round_bias = DIFF_W'(1) <<< (LLR_SHIFT - 1);
+  // Every ordered pair of candidates gets its quotient and clamp flags, and the minima only
+  // select one. This keeps the slot multiplexer out of the wide subtraction.
+  // The difference is split at the clamp bit, and the upper part is formed for either borrow of
+  // the lower part, so that no carry runs the whole width. The quotient exceeds the clamp when
+  // the upper part is positive, and falls below it when that part is under -1, or -1 with the
+  // quotient bits of the lower part all zero.
+  logic [    LLR_W-1:0]                         pair_quotient[MAX_K][ MAX_K];
+  logic                                         pair_above   [MAX_K][ MAX_K];
+  logic                                         pair_below   [MAX_K][ MAX_K];
+  logic [          1:0][LEVELS-1:0][LABELS-1:0] final_has;
+  logic [SLOT_BITS-1:0]                         final_slot   [    2][LEVELS] [LABELS];
 
   always_ff @(posedge clk) begin
     final_has  <= min_has;
     final_slot <= min_slot;
     for (int one = 0; one < MAX_K; one++) begin
       for (int zero = 0; zero < MAX_K; zero++) begin
-        logic signed [DIFF_W-1:0] difference;
-        logic signed [QUOT_W-1:0] quotient;
-        difference = DIFF_W'(cand_scaled[one]) - DIFF_W'(cand_scaled[zero]) + round_bias;
-        quotient   = QUOT_W'(difference >>> LLR_SHIFT);
-        if (one == zero) pair_llr[one][zero] <= '0;
-        else if (quotient > QUOT_W'(LLR_CLAMP)) pair_llr[one][zero] <= LLR_W'(LLR_CLAMP);
-        else if (quotient < -QUOT_W'(LLR_CLAMP)) pair_llr[one][zero] <= -LLR_W'(LLR_CLAMP);
-        else pair_llr[one][zero] <= quotient[LLR_W-1:0];
+        diff_t                    minuend;
+        diff_t                    subtrahend;
+        logic        [   SPLIT:0] low;
+        logic                     borrow;
+        logic signed [HIGH_W-1:0] high       [2];  // [borrow]
+        logic        [       1:0] above;
+        logic        [       1:0] below;
+        minuend = cand_biased[one];
+        subtrahend = DIFF_W'(cand_scaled[zero]);
+        low = {1'b0, minuend[SPLIT-1:0]} - {1'b0, subtrahend[SPLIT-1:0]};
+        borrow = low[SPLIT];
+        for (int b = 0; b < 2; b++) begin
+          high[b]  = minuend[DIFF_W-1:SPLIT] - subtrahend[DIFF_W-1:SPLIT] - HIGH_W'(b);
+          above[b] = high[b] > 0;
+          below[b] = high[b] < -1 || (high[b] == -1 && low[SPLIT-1:LLR_SHIFT] == '0);
+        end
+        if (one == zero) begin
+          pair_quotient[one][zero] <= '0;
+          pair_above[one][zero]    <= 1'b0;
+          pair_below[one][zero]    <= 1'b0;
+        end else begin
+          pair_quotient[one][zero] <= {high[borrow][0], low[SPLIT-1:LLR_SHIFT]};
+          pair_above[one][zero]    <= above[borrow];
+          pair_below[one][zero]    <= below[borrow];
+        end
       end
     end
   end
@@ -446,14 +477,20 @@ module tgl_llr
   always_ff @(posedge clk) begin
     for (int k = 0; k < LAYERS; k++) begin
       for (int b = 0; b < BITS; b++) begin
-        logic has_0;
-        logic has_1;
+        logic                 has_0;
+        logic                 has_1;
+        logic [SLOT_BITS-1:0] one;
+        logic [SLOT_BITS-1:0] zero;
         has_0 = final_has[0][2*k+b%2][b/2];
         has_1 = final_has[1][2*k+b%2][b/2];
         if (final_erasure || LAYER_W'(k) >= final_layers || b >= final_bits) begin
           llr_out[k][b] <= '0;
         end else if (has_0 && has_1) begin
-          llr_out[k][b] <= pair_llr[final_slot[1][2*k+b%2][b/2]][final_slot[0][2*k+b%2][b/2]];
+          one  = final_slot[1][2*k+b%2][b/2];
+          zero = final_slot[0][2*k+b%2][b/2];
+          if (pair_above[one][zero]) llr_out[k][b] <= LLR_W'(LLR_CLAMP);
+          else if (pair_below[one][zero]) llr_out[k][b] <= -LLR_W'(LLR_CLAMP);
+          else llr_out[k][b] <= pair_quotient[one][zero];
         end else if (has_0) begin
           llr_out[k][b] <= LLR_W'(LLR_CLAMP);
         end else if (has_1) begin
