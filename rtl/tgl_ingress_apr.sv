@@ -196,7 +196,8 @@ module tgl_ingress_apr
     end
   end
 
-  assign waiting = head_valid && (mode == APR_NORMAL) && rsp_room && !s_apr_tvalid;
+  // The tail of a late packet is dropped before the next job's beats, so the job waits on s_apr then too.
+  assign waiting = head_valid && !s_apr_tvalid && (((mode == APR_NORMAL) && rsp_room) || (mode == APR_DROP));
   assign job_end = req_pop && head.last;
 
 endmodule

@@ -343,7 +343,9 @@ module tgl_regs
 
   // WAIT STATUS
   // The oldest job is found by counting the jobs that left the table, the way each side counts the
-  // jobs it has passed. Once no side holds input of the oldest job, only a held m_llr can stop it.
+  // jobs it has passed. A held m_llr is reported once the channel side has passed the oldest job and
+  // no input side waits for it, because a priori beats that are not waited for are stopped only by the
+  // rescored output.
   localparam int OLDEST = JOB_CLIENTS - 1;
 
   logic  [SLOT_W:0] oldest_seq;
@@ -366,7 +368,7 @@ module tgl_regs
     if (ch_open && (evt.ch_waiting != WAIT_NONE)) wait_next = evt.ch_waiting;
     else if (apr_open && evt.apr_waiting) wait_next = WAIT_S_APR;
     else if (re_open) wait_next = evt.re_waiting;
-    else if (!ch_open && !apr_open && evt.llr_held) wait_next = WAIT_EGRESS;
+    else if (!ch_open && evt.llr_held) wait_next = WAIT_EGRESS;
     else wait_next = WAIT_NONE;
   end
 
