@@ -81,10 +81,11 @@ class tb_case;
         "WAIT_BUSY": count = $sscanf(line, "%s %d %d %d", op, command.arg0, command.arg1, command.arg2) - 1;
         "WAIT_DONE", "SOFT_RESET", "EARLY": count = 0;
         // CONTEXT READBACK
-        "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH", "WAIT_JOB":
+        "SLOT", "HOLD_CH", "HOLD_RE", "HOLD_APR", "READBACK_REACH", "WAIT_JOB":
         count = $sscanf(line, "%s %d", op, command.arg0) - 1;
-        "RELEASE_CH", "RELEASE_RE", "HOLD_LLR", "RELEASE_LLR": count = 0;
-        "STATUS_WAIT": count = $sscanf(line, "%s %d %d", op, command.arg0, command.arg1) - 1;
+        "RELEASE_CH", "RELEASE_RE", "RELEASE_APR", "HOLD_LLR", "RELEASE_LLR": count = 0;
+        "STATUS_WAIT":
+        count = $sscanf(line, "%s %d %d %d", op, command.arg0, command.arg1, command.arg2) - 1;
         "CTX_READY", "CTX_REFERENCE": count = $sscanf(line, "%s %h", op, command.arg0) - 1;
         "CTX_RACE": count = $sscanf(line, "%s %h %h", op, command.arg0, command.arg1) - 1;
         "CTX", "CTX_STATE", "CTX_WATCH":
@@ -115,10 +116,11 @@ class tb_case;
 
   static function automatic int readback_arguments(string op);
     case (op)
-      "SLOT", "HOLD_CH", "HOLD_RE", "READBACK_REACH", "CTX_READY", "CTX_REFERENCE", "WAIT_JOB": return 1;
-      "RELEASE_CH", "RELEASE_RE", "HOLD_LLR", "RELEASE_LLR": return 0;
-      "CTX_RACE", "STATUS_WAIT": return 2;
-      "CTX", "CTX_STATE", "CTX_WATCH": return 3;
+      "SLOT", "HOLD_CH", "HOLD_RE", "HOLD_APR", "READBACK_REACH", "CTX_READY", "CTX_REFERENCE", "WAIT_JOB":
+      return 1;
+      "RELEASE_CH", "RELEASE_RE", "RELEASE_APR", "HOLD_LLR", "RELEASE_LLR": return 0;
+      "CTX_RACE": return 2;
+      "CTX", "CTX_STATE", "CTX_WATCH", "STATUS_WAIT": return 3;
       default: return -1;
     endcase
   endfunction

@@ -55,7 +55,7 @@ class tb_env;
     scoreboard.re_source = re;
     sink = new(llr_vif, sys, scoreboard);
     ldpc = new(apr_vif, llr_vif, sys, re);
-    readback = new(host, ch, re, scoreboard, sys);
+    readback = new(host, ch, re, ldpc, scoreboard, sys);
   endfunction
 
   task automatic start();
@@ -439,10 +439,55 @@ class tb_env;
 
   // WAIT STATUS
   // Polls STATUS until the oldest job waits on the given stream or resource, and with steady set requires the
-  // next reads to agree, for a wait that the script holds.
-  task automatic status_wait(int wanted, bit steady, int timeout = 20000);
+  // next reads to agree, for a wait that the script holds. With holds named (1 a beat held on m_llr, 2 s_apr
+  // stopped at its hold target, 4 an s_apr beat presented and not taken), the step first waits until they are
+  // in effect, and then every one of four reads 20 cycles apart must give the code, with the holds still in
+  // effect after it.
+  localparam int HeldLlr = 1;
+  localparam int HeldApr = 2;
+  localparam int HeldAprStalled = 4;
+
+  function automatic bit holds_in_effect(int held);
+    if ((held & HeldLlr) != 0 && !(sink.hold_forced && llr_vif.tvalid && !llr_vif.tready)) return 0;
+    if ((held & HeldApr) != 0 && !readback.hold_reached(2)) return 0;
+    if ((held & HeldAprStalled) != 0 && !(ldpc.holding && apr_vif.tvalid && !apr_vif.tready)) return 0;
+    return 1;
+  endfunction
+
+  static function automatic string hold_names(int held);
+    string names = "";
+    if ((held & HeldLlr) != 0) names = {names, " m_llr"};
+    if ((held & HeldApr) != 0) names = {names, " s_apr"};
+    if ((held & HeldAprStalled) != 0) names = {names, " s_apr stalled"};
+    return names;
+  endfunction
+
+  task automatic status_wait(int wanted, bit steady, int held = 0, int timeout = 20000);
     logic [31:0] status;
     longint cycles_start = sys.cycle;
+    if (held != 0) begin
+      while (!holds_in_effect(held)) begin
+        @(posedge sys.clk);
+        if (sys.cycle - cycles_start > timeout) begin
+          fail($sformatf("holds%s not in effect after %0d cycles", hold_names(held), timeout));
+          return;
+        end
+      end
+      note($sformatf("holds%s in effect at cycle %0d, %0d s_apr beats of the phase taken", hold_names(held),
+                     sys.cycle, ldpc.beats_taken - ldpc.phase_base));
+      repeat (4) begin
+        repeat (20) @(posedge sys.clk);
+        host.status(status);
+        if (!holds_in_effect(held))
+          fail($sformatf("holds%s released around the STATUS read at cycle %0d", hold_names(held),
+                         host.last_r_cycle));
+        if (int'(status[6:4]) != wanted)
+          fail($sformatf("STATUS 0x%08h waits on %0d at cycle %0d with holds%s, expected %0d", status, status[6:4],
+                         host.last_r_cycle, hold_names(held), wanted));
+      end
+      note($sformatf("STATUS 0x%08h at cycle %0d", status, host.last_r_cycle));
+      return;
+    end
     forever begin
       host.status(status);
       if (int'(status[6:4]) == wanted) break;
@@ -695,12 +740,12 @@ class tb_env;
         "EARLY": early_next = 1;
         "HOLD_LLR": sink.hold_forced = 1;
         "RELEASE_LLR": sink.hold_forced = 0;
-        "STATUS_WAIT": status_wait(int'(command.arg0), command.arg1 != 0);
+        "STATUS_WAIT": status_wait(int'(command.arg0), command.arg1 != 0, int'(command.arg2));
         "WAIT_JOB": wait_job(int'(command.arg0));
         "STALL": stall_inputs(int'(command.arg0));
         "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
-        "SLOT", "HOLD_CH", "HOLD_RE", "RELEASE_CH", "RELEASE_RE", "CTX", "CTX_READY", "CTX_STATE", "CTX_WATCH",
-            "CTX_REFERENCE", "CTX_RACE", "READBACK_REACH":
+        "SLOT", "HOLD_CH", "HOLD_RE", "HOLD_APR", "RELEASE_CH", "RELEASE_RE", "RELEASE_APR", "CTX", "CTX_READY",
+            "CTX_STATE", "CTX_WATCH", "CTX_REFERENCE", "CTX_RACE", "READBACK_REACH":
         readback.run(command, phase);
         default: fail($sformatf("host command %s not known", command.op));
       endcase

@@ -29,11 +29,13 @@ class tb_ldpc;
   apr_beat_t queue[$];
   apr_beat_t current;
   bit holding;
+  bit stalled;  // present nothing new
   int gap_left = -1;
   int pending;  // rescore jobs of the phase whose beats are not queued yet
   bit decoding;  // a job's store output has left and its decoding time runs
   int generation;  // a reset cancels every release in flight
   longint beats_taken;
+  longint phase_base;  // beats taken before the phase
   longint re_base;
 
   // OUTPUT SEEN ON M_LLR
@@ -131,6 +133,7 @@ class tb_ldpc;
     apr_beat_t phase_beats[$];
     int count = 0;
     use_gaps = gaps;
+    phase_base = beats_taken;
     re_base = re.beats_taken;
     done_tags.delete();
     first_out.delete();
@@ -223,7 +226,7 @@ class tb_ldpc;
 
       // NEXT BEAT
       if (holding) continue;
-      if (queue.size() == 0 || !sys.rst_n) begin
+      if (queue.size() == 0 || stalled || !sys.rst_n) begin
         vif.tvalid <= 0;
         continue;
       end

@@ -127,8 +127,8 @@ package tb_pkg;
   `include "tb_host.svh"
   `include "tb_stream.svh"
   `include "tb_scoreboard.svh"
-  `include "tb_readback.svh"
   `include "tb_ldpc.svh"
+  `include "tb_readback.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
 

@@ -3,6 +3,7 @@ class tb_readback;
   tb_host host;
   tb_source ch;
   tb_source re;
+  tb_ldpc apr;
   tb_scoreboard scoreboard;
   virtual tb_sys_if sys;
   int fetch_limit = 64;  // cycles from the AR handshake to RVALID while detection loads contexts
@@ -29,16 +30,18 @@ class tb_readback;
   logic [31:0] expected_mask[logic [31:0]];
   logic [31:0] reference[$];  // CTX_ADDR values of the reference context, re-read while another is BUSY
 
-  // STREAM HOLDS, index 0 for s_ch and 1 for s_re
-  longint hold_base[2];
-  longint hold_target[2];
-  bit hold_active[2];
-  int hold_phase[2] = '{-1, -1};
+  // STREAM HOLDS, index 0 for s_ch, 1 for s_re and 2 for s_apr
+  longint hold_base[3];
+  longint hold_target[3];
+  bit hold_active[3];
+  int hold_phase[3] = '{-1, -1, -1};
 
-  function new(tb_host host, tb_source ch, tb_source re, tb_scoreboard scoreboard, virtual tb_sys_if sys);
+  function new(tb_host host, tb_source ch, tb_source re, tb_ldpc apr, tb_scoreboard scoreboard,
+               virtual tb_sys_if sys);
     this.host = host;
     this.ch = ch;
     this.re = re;
+    this.apr = apr;
     this.scoreboard = scoreboard;
     this.sys = sys;
   endfunction
@@ -52,8 +55,10 @@ class tb_readback;
       "SLOT": read_slot(int'(command.arg0));
       "HOLD_CH": hold(0, longint'(command.arg0));
       "HOLD_RE": hold(1, longint'(command.arg0));
+      "HOLD_APR": hold(2, longint'(command.arg0));
       "RELEASE_CH": release_hold(0);
       "RELEASE_RE": release_hold(1);
+      "RELEASE_APR": release_hold(2);
       "CTX": ctx_word(command.arg0, command.arg1, command.arg2);
       "CTX_READY": ctx_ready(command.arg0);
       "CTX_STATE": ctx_state(command.arg0, int'(command.arg1), command.arg2);
@@ -297,18 +302,45 @@ class tb_readback;
   // STREAM HOLDS
   // The source presents nothing new once the beats of the phase reach the target. The check is made at the
   // falling edge, ahead of the rising edge where the source picks its next beat, as the matrix pacing does.
+  function automatic string stream_name(int index);
+    return index == 2 ? "s_apr" : index == 0 ? ch.name : re.name;
+  endfunction
+
+  function automatic longint taken(int index);
+    return index == 2 ? apr.beats_taken : index == 0 ? ch.beats_taken : re.beats_taken;
+  endfunction
+
+  function automatic bit presenting(int index);
+    return index == 2 ? apr.holding : index == 0 ? ch.holding : re.holding;
+  endfunction
+
+  function automatic void stall(int index, bit value);
+    if (index == 2) apr.stalled = value;
+    else if (index == 0) ch.stalled = value;
+    else re.stalled = value;
+  endfunction
+
+  function automatic bit started(int index);
+    return index == 2 ? apr.beats_taken != apr.phase_base : index == 0 ? ch.first_cycle >= 0 : re.first_cycle >= 0;
+  endfunction
+
+  // The source has stopped at its target with no beat presented.
+  function automatic bit hold_reached(int index);
+    return hold_active[index] && hold_phase[index] == phase && !presenting(index)
+        && taken(index) - hold_base[index] == hold_target[index];
+  endfunction
+
   task automatic hold(int index, longint target);
-    tb_source source = index == 0 ? ch : re;
     if (hold_phase[index] != phase) begin
-      if (source.first_cycle >= 0) begin
-        fail($sformatf("readback: %s took beats of phase %0d before its hold was set", source.name, phase));
+      if (started(index)) begin
+        fail($sformatf("readback: %s took beats of phase %0d before its hold was set", stream_name(index), phase));
         return;
       end
       hold_phase[index] = phase;
-      hold_base[index] = source.beats_taken;
+      hold_base[index] = taken(index);
     end
     hold_target[index] = target;
-    source.stalled = 0;
+    stall(index, 0);
     if (hold_active[index]) return;
     hold_active[index] = 1;
     fork
@@ -317,26 +349,24 @@ class tb_readback;
   endtask
 
   task automatic watch_hold(int index);
-    tb_source source = index == 0 ? ch : re;
     while (hold_active[index]) begin
       @(negedge sys.clk);
       if (!hold_active[index]) break;
-      if (source.beats_taken - hold_base[index] + longint'(source.holding) >= hold_target[index]) source.stalled = 1;
+      if (taken(index) - hold_base[index] + longint'(presenting(index)) >= hold_target[index]) stall(index, 1);
     end
   endtask
 
   task automatic release_hold(int index);
-    tb_source source = index == 0 ? ch : re;
-    longint taken = source.beats_taken - hold_base[index];
+    longint count = taken(index) - hold_base[index];
     if (!hold_active[index]) begin
-      fail($sformatf("readback: %s released without a hold", source.name));
+      fail($sformatf("readback: %s released without a hold", stream_name(index)));
       return;
     end
-    if (taken != hold_target[index] || source.holding)
-      fail($sformatf("readback: %s held at %0d beats of the phase with a beat presented %0b, expected %0d", source.name,
-                     taken, source.holding, hold_target[index]));
+    if (count != hold_target[index] || presenting(index))
+      fail($sformatf("readback: %s held at %0d beats of the phase with a beat presented %0b, expected %0d",
+                     stream_name(index), count, presenting(index), hold_target[index]));
     hold_active[index] = 0;
-    source.stalled = 0;
+    stall(index, 0);
   endtask
 
   // REACH

@@ -219,6 +219,36 @@ def test_race_script(tmp_path):
         assert ops.index("CTX_RACE") > max(index for index, line in enumerate(script) if line[1:2] == [new])
 
 
+def test_apr_hold_script(tmp_path):
+    with open(os.path.join(CASE_DIR, "iter_status_apr_drop.json")) as handle:
+        case = json.load(handle)
+    run_case(case, tmp_path, True, True)
+    script = read_script(tmp_path / "host.txt")
+    steps = [line for line in script if line[0] in ("HOLD_APR", "RELEASE_APR", "STATUS_WAIT", "WAIT_JOB")]
+    # The late job sends 12 beats and 3 more up to its TLAST, so the next job starts at beat 15.
+    assert steps == [["HOLD_APR", "12"], ["WAIT_JOB", "1"], ["STATUS_WAIT", "3", "0", "2"], ["HOLD_APR", "15"],
+                     ["STATUS_WAIT", "3", "0", "2"], ["RELEASE_APR"]]
+
+    with open(os.path.join(CASE_DIR, "iter_status_apr_held.json")) as handle:
+        case = json.load(handle)
+    run_case(case, tmp_path, True, True)
+    script = read_script(tmp_path / "host.txt")
+    holds = [line for line in script if line[0] == "HOLD_APR"]
+    # 8 layers of 64-QAM take two beats per RE.
+    assert holds == [["HOLD_APR", "6"], ["HOLD_APR", "10"]]
+    assert ["STATUS_WAIT", "3", "0", "3"] in script
+
+
+def test_plan_rejects_bad_apr_steps():
+    rescore = {"first_prb": 0, "prb_count": 1, "symbols": 1, "bank": 0, "pass": 2, "layers": 2, "modulation": 0}
+    plan = Plan({2: {"job": rescore, "contexts": [], "s_ch_before": 0, "s_re_before": 0, "s_apr_before": 0}}, True)
+    assert plan.lines([{"hold": "s_apr", "tag": 2, "units": 12}]) == ["HOLD_APR 12"]
+    with pytest.raises(ValueError):
+        plan.lines([{"hold": "s_apr", "tag": 2, "units": 13}])
+    with pytest.raises(ValueError):
+        plan.lines([{"status": "s_apr", "held": ["s_re"]}])
+
+
 def test_plan_rejects_bad_steps(tmp_path):
     plan = Plan({1: {"job": {"first_prb": 0, "prb_count": 1, "bank": 0}, "contexts": [None],
                      "s_ch_before": 0, "s_re_before": 0}}, True)

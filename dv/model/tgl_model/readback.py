@@ -1,6 +1,6 @@
 import numpy as np
 
-from .constants import MAX_LEVELS
+from .constants import MAX_LEVELS, bits_per_symbol
 
 # CTX_ADDR
 FIELD_Q, FIELD_TREE, FIELD_LLR, FIELD_ROT, FIELD_TINV, FIELD_STATUS = 0, 1, 2, 3, 4, 5
@@ -12,9 +12,12 @@ FULL = 0xFFFFFFFF
 NO_TAG = 0xFFFFFFFF
 NEVER_OWNED = 0xFFFFFFFE  # owner slot 0, a context without an owner since reset
 RACE_PAIRS = (((FIELD_Q, 0), (FIELD_ROT, 16)), ((FIELD_TREE, 15), (FIELD_Q, 255)), ((FIELD_LLR, 1), (FIELD_TREE, 31)))
-STREAM_NAMES = {"s_ch": "CH", "s_re": "RE"}
+STREAM_NAMES = {"s_ch": "CH", "s_re": "RE", "s_apr": "APR"}
 # STATUS[6:4], what the oldest job waits on
 WAITS = {"nothing": 0, "s_ch": 1, "s_re": 2, "s_apr": 3, "context": 4, "m_llr": 5}
+# What a status step requires at every read: a beat held on m_llr, s_apr stopped at its hold target, or an
+# s_apr beat presented and not taken
+HELD = {"m_llr": 1, "s_apr": 2, "s_apr_stalled": 4}
 
 
 def ctx_addr(bank, prb, field=0, word=0):
@@ -149,8 +152,16 @@ class Plan:
             count = entry["s_re_before"] + 2 * units
         elif stream == "s_ch":
             count = entry["s_ch_before"] + 17 * units
+        elif stream == "s_apr":
+            job = entry["job"]
+            if job.get("pass") != 2:
+                raise ValueError("s_apr is held only at a rescore job, not at tag {}".format(step["tag"]))
+            if not 0 <= units <= job["prb_count"] * 12 * job["symbols"]:
+                raise ValueError("the rescore job with tag {} has no RE {}".format(step["tag"], units))
+            width = job["layers"] * bits_per_symbol(job["modulation"])
+            count = entry["s_apr_before"] + (1 if width <= 32 else 2) * units
         else:
-            raise ValueError("readback holds s_ch or s_re, not {}".format(stream))
+            raise ValueError("readback holds s_ch, s_re or s_apr, not {}".format(stream))
         if count == 0:
             raise ValueError("a hold before the first beat of the phase cannot stop a beat presented at its start")
         return "HOLD_{} {}".format(STREAM_NAMES[stream], count)
@@ -167,12 +178,16 @@ class Plan:
                 out.append(self.hold_count(step))
             elif "release" in step:
                 if step["release"] not in STREAM_NAMES:
-                    raise ValueError("readback releases s_ch or s_re, not {}".format(step["release"]))
+                    raise ValueError("readback releases s_ch, s_re or s_apr, not {}".format(step["release"]))
                 out.append("RELEASE_{}".format(STREAM_NAMES[step["release"]]))
             elif "status" in step:
                 if step["status"] not in WAITS:
                     raise ValueError("STATUS waits on {}, not {}".format(", ".join(WAITS), step["status"]))
-                out.append("STATUS_WAIT {} {}".format(WAITS[step["status"]], int(step.get("steady", 0))))
+                held = step.get("held", [])
+                if any(name not in HELD for name in held):
+                    raise ValueError("a status step holds {}, not {}".format(" or ".join(HELD), held))
+                out.append("STATUS_WAIT {} {} {}".format(WAITS[step["status"]], int(step.get("steady", 0)),
+                                                         sum(HELD[name] for name in held)))
             elif "left" in step:
                 self.job(step["left"])
                 out.append("WAIT_JOB {}".format(list(self.jobs).index(step["left"])))

@@ -375,7 +375,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             if phase.get("readback"):
                 host.append("SLOT {}".format(job["tag"]))
                 readback_jobs[job["tag"]] = {"job": job, "s_ch_before": _phase_beats(s_ch, phase_index),
-                                             "s_re_before": _phase_beats(s_re, phase_index)}
+                                             "s_re_before": _phase_beats(s_re, phase_index),
+                                             "s_apr_before": _phase_beats(decoder.beats, phase_index)}
             decoder.mark_job_start(phase_index, job["tag"], sum(1 for line in s_re.lines
                                                                 if line.startswith("{} ".format(phase_index))))
             if job["pass"] == 2:
@@ -466,7 +467,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
 
 def _phase_beats(stream, phase_index):
     prefix = "{} ".format(phase_index)
-    return sum(1 for line in stream.lines if line.startswith(prefix))
+    lines = stream if isinstance(stream, list) else stream.lines
+    return sum(1 for line in lines if line.startswith(prefix))
 
 
 def check_phases(phases):
