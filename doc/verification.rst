@@ -121,6 +121,15 @@ iter_status_wait                       STATUS shows s_apr while the decoder hold
 iter_status_held                       STATUS shows m_llr for a detect job whose beats are held while a
                                        rescore job waits behind it, then s_apr once the rescore job is
                                        the oldest
+iter_status_apr_held                   STATUS shows s_apr while the oldest job, a rescore job, has its
+                                       output held on m_llr and waits for the rest of its a priori LLRs,
+                                       with one-beat and two-beat REs, and again once m_llr is released
+iter_status_apr_stalled                STATUS shows m_llr while the oldest job, a rescore job, has an
+                                       a priori beat presented that the block does not take because its
+                                       output is held, with one-beat and two-beat REs
+iter_status_apr_drop                   STATUS shows s_apr for the next rescore job while the a priori side
+                                       still drops the beats after a late TLAST, and again once it has
+                                       dropped them
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
 iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
@@ -160,7 +169,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` on the full and nolr builds (see below). ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Feature coverage at the top level
 ---------------------------------
@@ -220,7 +229,9 @@ Counters                                 all           every test reads CNT_RE_O
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
                                                        and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
-                                                       nolr)
+                                                       nolr), iter_status_apr_held (code 3 with m_llr held, full,
+                                                       nolr), iter_status_apr_stalled and iter_status_apr_drop
+                                                       (codes 5 and 3, full, nolr, known failing)
 irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
@@ -239,9 +250,11 @@ Context readback                         all           ctx_readback, ctx_readbac
 
 ``status_waits`` failed on every build at commits ae9e8fd and 9a8bdc2. When the oldest job had taken all its input and its first beat was held on m_llr, STATUS showed the wait of the younger job behind it (1, s_ch) where the interface note gives 5 (m_llr). The register file now compares the seq that each input side reports on with the oldest job of the table, and the test passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``).
 
+``iter_status_apr_stalled`` and ``iter_status_apr_drop`` fail on the full and nolr builds on the RTL of 9e1ff3d, and both are in ``KNOWN_FAILING``. With m_llr held and an a priori beat presented that the block does not take, STATUS reads 0 where the test expects 5, and while the a priori side drops the beats after a late TLAST, the next rescore job reads 0 where the interface note gives 3 (s_apr). The note does not say which code a rescore job shows when it still has a priori LLRs to take and the block does not take them because m_llr is held. The test expects 5 (m_llr), because the sink and not the decoder holds the job up. ``iter_status_apr_held`` passes on both builds: with the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0), and the two failing tests passed once the copy returned the codes that they expect (``make run-top_full_NAME``).
+
 These are not checked at the top level:
 
-* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment), and that of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
+* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
@@ -255,10 +268,10 @@ The model lays out a readback image of every context it prepares (``dv/model/tgl
 A case asks for readback in a ``readback`` list of its phase, and the model turns it into host commands (``dv/tb/tb_readback.svh`` runs them):
 
 * after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
-* s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
+* s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
-* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``);
+* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, or an s_apr beat presented and not taken) first waits until they are in effect, and then four reads 20 cycles apart must each give the code with the holds still in effect (``iter_status_apr_held``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 
