@@ -142,7 +142,7 @@ The job registers are shadows. A push copies all of them into the job table at o
 STATUS
     ``[1:0]`` phase (0 running, 1 draining, 2 in soft reset, 3 flushing), ``[2]`` job table empty, ``[3]`` job table full, ``[6:4]`` what the oldest job waits on (0 nothing, 1 s_ch, 2 s_re, 3 s_apr, 4 a context, 5 m_llr), ``[25:16]`` number of jobs in the table.
 
-    The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
+    The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A rescore job reads 5 as well while it still has a priori LLRs to take and ``m_llr`` holds a beat, unless it waits on ``s_apr``, because its a priori beats are then stopped only by the held output. The tail of an ``s_apr`` packet that ended late is dropped before the next job's beats, so a rescore job waits on ``s_apr`` (3) while the dropped beats are awaited. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
 
 ERROR
     ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.

@@ -47,7 +47,7 @@ TB_EVERY_BUILD_TESTS := status_waits counters hard_reset_short irq_errors
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
 # known issue of the README.
-KNOWN_FAILING += $(foreach build,full nolr,top_$(build)_iter_status_apr_stalled top_$(build)_iter_status_apr_drop)
+KNOWN_FAILING +=
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \

@@ -41,7 +41,7 @@ PNR_TOP_regs := tgl_regs
 PNR_PARAMS_regs :=
 PNR_UTIL_regs := 40
 PNR_MACROS_regs := fakeram7_256x34
-PNR_RESET_OUTPUTS_regs :=
+PNR_RESET_OUTPUTS_regs := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq
 
 # Context read scheduler
 PNR_TOP_ctx_sched := tgl_ctx_sched
@@ -114,14 +114,14 @@ PNR_TOP_llr := tgl_llr
 PNR_PARAMS_llr := LR_EN=0 LAYERS=2
 PNR_UTIL_llr := 40
 PNR_MACROS_llr :=
-PNR_RESET_OUTPUTS_llr :=
+PNR_RESET_OUTPUTS_llr := res.valid rel.valid store.valid
 
 # LLRs of two layers after the back-transform, without the store path
 PNR_TOP_llr_lr := tgl_llr
 PNR_PARAMS_llr_lr := LAYERS=2 ITER_EN=0
 PNR_UTIL_llr_lr := 40
 PNR_MACROS_llr_lr :=
-PNR_RESET_OUTPUTS_llr_lr :=
+PNR_RESET_OUTPUTS_llr_lr := res.valid rel.valid
 
 # Back-transform, four rows of T for both candidates
 PNR_TOP_llr_back := tgl_llr_back
