@@ -5,7 +5,8 @@ Every row of the table is a deliberate test bug. It is applied only to a copy of
 folder and is never a switch in the product. Lines are drawn once with shuf from a seeded random
 source, half from control logic and half from data paths, and each line gets one fault from the fixed
 operator list below. A later draw only appends rows, and lines that already have a row are not drawn
-again.
+again. A draw given line ranges takes every candidate line in them instead of a random sample, for logic
+that is added after the first draw and named by a rule of the verification notes.
 """
 
 import argparse
@@ -164,6 +165,10 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default="", help="comma-separated unit names to draw from, all when empty")
+    parser.add_argument("--lines", default="",
+                        help="comma-separated FILE:FIRST-LAST ranges whose candidate lines are all taken, in place "
+                             "of the random draw")
+    parser.add_argument("--tests", default="", help="comma-separated tests that follow the unit's own test")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -187,10 +192,26 @@ def main():
     control, data = candidate_lines(files)
     control = [entry for entry in control if tuple(entry.rsplit(":", 1)) not in taken]
     data = [entry for entry in data if tuple(entry.rsplit(":", 1)) not in taken]
-    half = args.count // 2
-    folder = Path(args.build)
-    drawn = [(entry, "control") for entry in shuf(control, half, args.seed + ":control", folder)]
-    drawn += [(entry, "data") for entry in shuf(data, args.count - half, args.seed + ":data", folder)]
+    if args.lines:
+        ranges = []
+        for item in args.lines.split(","):
+            path, span = item.rsplit(":", 1)
+            first, _, last = span.partition("-")
+            ranges.append((path, int(first), int(last or first)))
+        if any(path not in test_of for path, _, _ in ranges):
+            print("draw: a line range names a file outside the units drawn from")
+            return 1
+        inside = {entry for entry in control + data
+                  if any(entry.rsplit(":", 1)[0] == path and first <= int(entry.rsplit(":", 1)[1]) <= last
+                         for path, first, last in ranges)}
+        drawn = [(entry, "control" if entry in control else "data") for entry in control + data if entry in inside]
+        drawn.sort(key=lambda item: (files.index(item[0].rsplit(":", 1)[0]), int(item[0].rsplit(":", 1)[1])))
+    else:
+        half = args.count // 2
+        folder = Path(args.build)
+        drawn = [(entry, "control") for entry in shuf(control, half, args.seed + ":control", folder)]
+        drawn += [(entry, "data") for entry in shuf(data, args.count - half, args.seed + ":data", folder)]
+    tests = [test for test in args.tests.split(",") if test]
 
     next_id = max([int(row[0][1:]) for row in rows], default=0) + 1
     for entry, logic in drawn:
@@ -198,7 +219,8 @@ def main():
         code = code_of(Path(path).read_text().splitlines()[int(number) - 1]).strip()
         name, match, replacement = pick(applicable(code), args.seed, entry)
         new = mutate(code, name, match, replacement)
-        lines.append("\t".join([f"M{next_id:02d}", test_of[path], path, number, logic, name, code, new]))
+        test = ",".join([test_of[path]] + [extra for extra in tests if extra != test_of[path]])
+        lines.append("\t".join([f"M{next_id:02d}", test, path, number, logic, name, code, new]))
         next_id += 1
 
     table.write_text("\n".join(lines) + "\n")

@@ -453,6 +453,7 @@ class tb_env;
       end
     end
     note($sformatf("STATUS 0x%08h at cycle %0d", status, host.last_r_cycle));
+    check_llr_wait(status);
     if (!steady) return;
     repeat (3) begin
       repeat (20) @(posedge sys.clk);
@@ -460,8 +461,17 @@ class tb_env;
       if (int'(status[6:4]) != wanted)
         fail($sformatf("STATUS 0x%08h waits on %0d at cycle %0d while the script holds the wait on %0d", status,
                        status[6:4], host.last_r_cycle, wanted));
+      check_llr_wait(status);
     end
   endtask
+
+  // While the script holds m_llr, a beat that was presented stays until it is taken, so a read of 5 must still
+  // find a beat on m_llr when it returns.
+  function automatic void check_llr_wait(logic [31:0] status);
+    if (int'(status[6:4]) == 5 && sink.hold_forced && !llr_vif.tvalid)
+      fail($sformatf("STATUS 0x%08h waits on m_llr at cycle %0d with no beat presented there", status,
+                     host.last_r_cycle));
+  endfunction
 
   task automatic start_phase(int number, bit in_reset = 0);
     stream_beat_t beats[$];
