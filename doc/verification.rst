@@ -121,6 +121,8 @@ iter_status_wait                       STATUS shows s_apr while the decoder hold
 iter_status_held                       STATUS shows m_llr for a detect job whose beats are held while a
                                        rescore job waits behind it, then s_apr once the rescore job is
                                        the oldest
+iter_status_second                     two store and rescore pairs, STATUS shows s_apr for each rescore
+                                       job once it is the oldest, the second after the first has left
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
 iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
@@ -220,7 +222,8 @@ Counters                                 all           every test reads CNT_RE_O
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
                                                        and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
-                                                       nolr)
+                                                       nolr), iter_status_second (code 3 for a second rescore job,
+                                                       full, nolr)
 irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
@@ -258,7 +261,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
-* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``);
+* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr;
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 
@@ -347,7 +350,15 @@ Mutants
 * M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
 * M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
 
-Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``.
+
+The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. They take every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picks the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
+
+   python3 dv/mutants/draw.py \
+     --lines rtl/tgl_regs.sv:344-382,rtl/tgl_regs.sv:485-487,rtl/tgl_ingress.sv:164-183,rtl/tgl_ingress_apr.sv:199-200,rtl/tgl_egress.sv:413 \
+     --tests top_status_wait,top_status_waits,top_iter_status_held,top_iter_status_wait,top_iter_status_second
+
+Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s). No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
 Anchors
 -------
