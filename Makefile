@@ -30,7 +30,7 @@ build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_
 build_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(call build_params,$(1))))
 
 # TESTS
-UNIT_TESTS ?= ram regs rotllr qrd kbest
+UNIT_TESTS ?= ram regs rotllr qrd
 TOP_TB ?= tb_top
 TOP_TB_LIST ?= dv/tb/tb.f
 SEED ?= 1

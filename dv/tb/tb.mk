@@ -19,10 +19,10 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 # TESTS PER BUILD
 # The full build runs every test that applies to it. The two other shipped builds share most of its RTL, so
 # they run the tests of what they leave out or change (the iterative pass without reduction, the reduction
-# without the iterative pass) and a smoke set of framing, reset, register and latency tests, which keeps the
-# test command near ten minutes. The throughput runs take two to three minutes each: the full build takes
-# throughput_full, the figure of the default build, and the build without the iterative pass takes
-# throughput, whose four jobs alternate banks while reduction lengthens context preparation.
+# without the iterative pass), the tests of the serious review findings and a smoke set of framing, reset,
+# register and latency tests, which keeps the test command near ten minutes. The throughput runs take two to
+# three minutes each: the full build takes throughput_full, the figure of the default build, and the two other
+# builds take throughput, whose four jobs alternate banks.
 TB_LR_TESTS := $(TB_LR_CASES) prep_paced
 
 # CONTEXT READBACK
@@ -33,11 +33,16 @@ TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readb
 # WHAT EACH REDUCED BUILD CHANGES
 # Without reduction the search runs on the sorted QR alone, so that build also runs the corner cases of
 # detection, heavy backpressure, its own rate and paced preparation. Without the iterative pass the output
-# path has no rescore jobs to merge, so that build also runs the drain, credit, framing and packing tests of
-# the output and the rounding case of the LLR unit.
+# path has no rescore jobs to merge, so that build also runs the drain and credit tests of the output and the
+# rounding case of the LLR unit.
 TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_modulations \
-  random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput prep_paced
-TB_NOITER_TESTS := ch_late_last re_early_last_split soft_reset_hold credits_full layers_modulations llr_bias
+  random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput prep_paced credits_full
+TB_NOITER_TESTS := soft_reset_hold credits_full layers_modulations llr_bias
+
+# REVIEW FINDINGS
+# The tests of the serious findings of doc/design_review.rst run on every build, because framing, context
+# ownership and output packing are the same in all of them.
+TB_REVIEW_TESTS := bank_reuse packing_gaps re_early_last_split re_late_last ch_late_last
 
 # EVERY BUILD
 # The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN and a reset of two cycles in mid-traffic
@@ -52,9 +57,10 @@ TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last
   soft_reset flush_restart latency_resident invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \
   throughput_full
-TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES)
-TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_NOITER_TESTS) $(TB_LR_TESTS) $(TB_READBACK_CASES) \
-  throughput
+TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_REVIEW_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) \
+  $(TB_READBACK_CASES)
+TOP_TESTS_noiter ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_REVIEW_TESTS) $(TB_NOITER_TESTS) $(TB_LR_TESTS) \
+  $(TB_READBACK_CASES) throughput
 TOP_TESTS_base ?= $(TB_SHORT_TESTS) $(TB_LONG_TESTS)
 TOP_TESTS ?= $(foreach build,$(BUILDS),$(addprefix $(build)_,$(TOP_TESTS_$(build))))
 
