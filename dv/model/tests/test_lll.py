@@ -1,4 +1,6 @@
 import functools
+import json
+import os
 
 import numpy as np
 import pytest
@@ -570,6 +572,22 @@ def test_swap_that_saturates_is_not_made():
         assert reduced["overflow"] and reduced["swaps"] == after_loop["swaps"]
         agrees(reduced, reference_lll(real["r"], real["q"], real["d"], ctx["layers"], 0, 16))
     assert cases >= 3, cases
+
+
+def test_swap_saturation_case():
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "lll_swap_saturates.json")
+    with open(path) as handle:
+        jobs = [job for job in json.load(handle)["jobs"] if job.get("channel") == "given"]
+    assert jobs
+    for job in jobs:
+        h = np.array([[complex(*entry) for entry in row] for row in job["matrix"]])
+        ctx = contexts_of([(h, channel.quantize_sigma2(job["sigma2"]), job["layers"], job["ports"])])[0]
+        assert not qr_saturates([ctx])[0]
+        n = 2 * job["layers"]
+        after_loop = lll.reduce(prep.real_form(ctx), job["layers"], 0, 16, final=False)
+        due = [k for k in range(1, n) if lovasz_due(after_loop["r"], k)]
+        assert after_loop["overflow"] and not after_loop["degenerate"] and not after_loop["cap_reached"]
+        assert due and rotation_saturates(after_loop["r"], after_loop["d"], due[0], n)
 
 
 def test_real_form_saturates_negated_imaginary():

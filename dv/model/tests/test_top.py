@@ -114,6 +114,10 @@ def test_project_cases_run(path, build, tmp_path):
         assert all(entry["centers_outside"] > 0 for entry in jobs)
     if name == "single_layer_qpsk":
         assert any(entry["short_lists"] > 0 for entry in jobs)
+    if name in ("lll_zero_column", "lll_swap_saturates") and build[0]:
+        given = [entry["lll"] for entry, spec in zip(jobs, case["jobs"]) if spec.get("channel") == "given"]
+        flag, other = ("degenerate", "overflow") if name == "lll_zero_column" else ("overflow", "degenerate")
+        assert given and all(status[flag] and not status[other] for status in given)
 
 
 def host_lines(path):
