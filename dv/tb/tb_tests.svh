@@ -31,6 +31,12 @@ class tb_tests;
         env.check_apr_wait = 1;
         script("iter_status_wait");
       end
+      "iter_apr_held_credits": begin
+        fork
+          credits_while_decoding();
+        join_none
+        script("iter_apr_held_credits");
+      end
       default: begin
         if (name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure") begin
           env.extra_backpressure = 1;
@@ -124,6 +130,22 @@ class tb_tests;
       env.sink.hold_forced = 0;
       repeat (2000) @(posedge env.sys.clk);
     end
+  endtask
+
+  // CREDITS TAKEN BEHIND A RESCORE JOB
+  // The decoder model holds the a priori LLRs of the case's rescore job past the first beat of its second
+  // detect job and then decodes for 400 cycles. By the end of that time the REs taken behind the rescore job
+  // must hold every credit, with s_re stalled on a presented beat.
+  task automatic credits_while_decoding();
+    longint in_block;
+    while (!env.ldpc.decoding) @(posedge env.sys.clk);
+    while (env.ldpc.decoding) @(posedge env.sys.clk);
+    in_block = env.re.re_taken - env.scoreboard.phase_res;
+    note($sformatf("credits: decoding ended at cycle %0d with %0d REs taken and not sent, s_re stalled %0b",
+                   env.sys.cycle, in_block, env.re.holding && !env.re.vif.tready));
+    if (in_block < RE_CREDITS || !(env.re.holding && !env.re.vif.tready))
+      fail($sformatf("decoding ended with %0d REs taken and not sent and s_re not stalled, expected %0d or more",
+                     in_block, RE_CREDITS));
   endtask
 
   // IRQ FROM ERRORS
