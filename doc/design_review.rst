@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan, recomputed its budgets and reported only faults they could show with a failing case. A second review of the plan and the requirements followed later. The table keeps each finding, what was done about it and the test or run that would fail on the old plan. Test names are top-level tests of ``make test`` (``top_NAME``) or unit tests (``unit_NAME``) unless another make target is named.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan, recomputed its budgets and reported only faults they could show with a failing case. A second review of the plan and the requirements followed later. The table keeps each finding, what was done about it and the test or run that would fail on the old plan. Tests are named as ``make test`` runs them: ``top_BUILD_NAME`` for a top-level test on the build full, nolr or noiter, and ``unit_NAME`` for a unit test. A top-level test named alone with its builds runs as ``top_BUILD_NAME`` on each of them, and other make targets are named as such. A top-level test checked bit-exact compares every m_llr beat with the model, TKEEP, TLAST and TUSER included.
 
 First review
 ------------
@@ -19,47 +19,47 @@ First review
      - Job A on bank 0 PRBs 0 to 9, then job C on the same bank and PRBs (or A, a one-PRB job B on bank 1, then C). C's first REs find A's READY contexts and are detected with A's channel, and A's release frees contexts under C's REs.
      - serious
      - Every context records the job slot that owns it. An RE run is admitted only on a READY context owned by its own job, and a release frees only the job's own contexts.
-     - ``top_bank_reuse``, ``top_bank_reuse_short`` and ``top_bank_reuse_short_backpressure``, checked bit-exact. The ownership assertions of the context store checker run in every test.
+     - ``bank_reuse`` (A then C) and ``bank_reuse_short`` (A, B, then C) on every build, and ``top_full_bank_reuse_short_backpressure``, checked bit-exact. C has another channel and layer count than A, so an RE of C detected on A's context differs from the model. In every test the ingress checker asserts that a run is admitted only on a READY context owned by its own job, and the context store checker that a context is claimed only when FREE and freed only by its owner.
    * - DR2
      - A tree stage that computes the center, rounding, residual, square and metric after its last parent arrives takes 14 cycles, so the tree alone needs about 228 cycles against 224 end to end.
      - serious
      - Paths carry normalized SIC centers, the store holds diagonal-normalized rows and R_ii^2, and every expanded child precomputes what its own children need. A stage is 7 plus at most 4 cycles and the RE path is budgeted at 209.
-     - Per-stage latency assertion in the tree checker, ``unit_kbest``, and the latency of every RE in ``top_latency_resident`` against 224 cycles.
+     - Per-stage latency assertion in the tree checker, ``unit_kbest``, and ``latency_resident`` on every build, which fails if any RE takes more than 224 cycles.
    * - DR3
      - Dense packing at one layer QPSK puts 16 REs in one beat, so the first waits 60 cycles. At 8 layers 64-QAM a pause on s_re holds an RE's last beat without limit.
      - serious
      - Every RE starts on a beat, with one or two beats and TKEEP marking its bytes. The port runs at most half full and no RE waits for another.
-     - ``top_packing_gaps`` (one layer QPSK and 8 layers 64-QAM with gaps on s_re), with the latency of every RE measured.
+     - ``packing_gaps`` on every build: one layer QPSK and 8 layers 64-QAM with gaps on s_re, checked bit-exact, and the test fails if any RE takes more than 224 cycles.
    * - DR4
      - A detect-and-store job, then jobs that reuse its bank, then its rescore. The permutation lived only in the freed context, so egress un-permutes with another job's permutation.
      - serious
      - The candidate window stores each RE's permutation, and rescoring maps the a priori LLRs into detection order with it.
-     - ``top_full_iter_dr4`` and ``top_nolr_iter_dr4``: a store job on a permuting channel, jobs that reuse both banks, then the rescore, checked bit-exact.
+     - ``top_full_iter_dr4`` and ``top_nolr_iter_dr4``: a store job whose 24 REs all have a permuted layer order (the model counts them), jobs with other channels that reuse both banks, then the rescore, checked bit-exact.
    * - DR5
      - s_re loses one beat of job A, so A's TLAST comes early. Framing by count takes job B's first beat into A, and every later job is shifted. The same happens on s_ch. A soft reset during a presented m_llr beat drops TVALID without a handshake.
      - serious
      - Framing recovers at every TLAST. An early TLAST pads the missing REs as erasures and a late one drops the extra beats, with errors in status and TUSER. A soft reset holds a presented beat and closes an open packet before the datapath resets.
-     - ``top_re_early_last``, ``top_re_early_last_split``, ``top_re_late_last``, ``top_ch_early_last``, ``top_ch_late_last``, each followed by a clean job checked bit-exact, and ``top_soft_reset_hold``.
+     - ``re_early_last``, ``re_early_last_split``, ``re_late_last``, ``ch_early_last`` and ``ch_late_last`` on every build, each followed by a clean job checked bit-exact, and ``soft_reset_hold`` on every build, where the port checker requires the held beat to stay valid until it is taken and the scoreboard checks the closing beat.
    * - DR6
      - At a noise variance of zero with two equal columns, the Lovasz test swaps with rho^2 near zero and the saturated 1/rho wipes two rows of R and Q.
      - serious
      - A swap whose rho^2 is below the inverse square root's range is not done, and the reduction ends with a degenerate status.
-     - ``unit_lll`` (equal columns at sigma^2 = 0 end DEGENERATE, and the reduction monitor finds no row of R or Q that it wiped), ``top_full_lll_degenerate`` with the same monitor and R against Q^T Hbar T on every context, and the model test of the case.
+     - ``unit_lll`` (equal columns at sigma^2 = 0 end DEGENERATE, and the reduction monitor finds no row of R or Q that it wiped), ``top_full_lll_degenerate`` and ``top_noiter_lll_degenerate`` with the same monitor, R against Q^T Hbar T on every context and DEGENERATE read from ERROR, and the model tests of the case.
    * - DR7
      - The stored metric times a saturated 1/sigma^2 is the same maximum for every candidate, so a rescore with zero a priori LLRs gives 0 where the first pass gave the clamp.
      - minor
      - The window stores each candidate's metric minus the RE's best metric, and rescoring scales it with an exact product.
-     - ``top_full_iter_dr7`` and ``top_nolr_iter_dr7``: all-zero a priori LLRs, also at sigma^2 = 0, give the store job's LLRs exactly, clamps included.
+     - ``top_full_iter_dr7`` and ``top_nolr_iter_dr7``: all-zero a priori LLRs, also at sigma^2 = 0, checked bit-exact. The model's rescore output of the case equals its store job's LLRs, clamps included, and the model test ``test_zero_apriori_equals_first_pass`` requires this.
    * - DR8
      - Store S1, rescore R1, store S2, where the decoder needs S2's LLRs before it returns R1's a priori LLRs. The store interlock blocks S2 and nothing moves.
      - minor
      - The interlock applies only to overlapping window ranges, the host rule is in the specification, and STATUS shows which stream the oldest job waits on.
-     - ``top_full_iter_dr8`` and ``top_nolr_iter_dr8``: store S1, rescore R1, store S2 on another window range, with the decoder model holding R1's a priori LLRs until s_re has taken S2's first beat. It completes.
+     - ``top_full_iter_dr8`` and ``top_nolr_iter_dr8``: store S1, rescore R1, store S2 on another window range, with the decoder model holding R1's a priori LLRs until s_re has taken every beat of S2 and the first beat of the detect job after it. It completes, checked bit-exact.
    * - DR9
      - A rejoin that emits one candidate per cycle adds 4 cycles per RE at K = 8, so the lanes back up.
      - minor
      - The rejoin emits one list every 4 cycles and the LLR unit takes two candidates per cycle.
-     - ``top_throughput_full`` (4.000 cycles per RE)
+     - ``top_full_throughput_full``, ``top_nolr_throughput`` and ``top_noiter_throughput``, which fail below 91.7 M RE/s.
    * - DR10
      - With 25 CORDIC engines the QR takes one row per 21 cycles, and the array needs 450 to 510 cycles against its 440.
      - minor
@@ -69,12 +69,12 @@ First review
      - A 256-bit Q port is read 33 of every 48 cycles by the rotation unit, so a context write takes 99 to 132 cycles.
      - minor
      - The rotation field memory is 512 bits wide and holds Q1^H as complex words, so a run reads 9 beats in 48 cycles.
-     - Context preparation latency measured through CTX_STATE in ``top_latency_resident``, with the rotation loads running at full rate in ``top_throughput_full``.
+     - The write-hold assertions of the context store checker in every top-level test (a per-beat limit and 32 cycles per context), and ``top_full_prep_loaded``, where every context is prepared while detection loads the other bank and is held to 1,024 cycles.
    * - DR12
      - Consumer caches loaded at admission need 6 entries for the LLR unit, or admission slips to 88.5 M RE/s.
      - minor
      - Loads are triggered just in time along the pipe, with two entries per consumer.
-     - ``top_throughput_full`` and the load-window assertions of the rotation, tree and LLR checkers.
+     - ``top_full_throughput_full`` and the load-window assertions of the rotation, tree and LLR checkers.
    * - DR13
      - With a saturated reciprocal, a start window of round(c) plus or minus one misses the true minimizer.
      - minor
@@ -97,22 +97,22 @@ Second review
      - The extended channel adds sigma^2 times the squared norm of s to every candidate metric. At one layer, one port, h = 1 and 16-QAM with the I sample midway between two levels, the max-log LLR of b2 is 0, but the plan gives +0.8.
      - serious
      - The LLR unit subtracts the regularization term from each candidate metric before the minima (numerics note, LLR step 2).
-     - ``top_llr_bias`` checked bit-exact, and the model test ``test_llr_bias`` of the midway case.
+     - ``llr_bias`` on every build, checked bit-exact, and the model test of the midway case (``dv/model/tests/test_llr_bias.py``).
    * - SR2
      - A source presents job A's last s_re beat with TREADY low when the host starts a soft reset. The stale beat is taken as job B's first beat, and every later job is one packet behind.
      - serious
      - After the soft reset the inputs accept and drop every beat, and pushes are rejected, until the host writes CTRL.RESTART.
-     - ``top_flush_restart``
+     - ``flush_restart`` on every build: s_re holds a beat that is not taken and s_ch still has beats when the soft reset starts. No input may take a beat before flushing, and the jobs after the restart are checked bit-exact.
    * - SR3
      - With a 16-entry job table, 30 one-PRB jobs ahead of a 243-PRB job keep its contexts from being prepared early, and the RE path idles for most of each occasion.
      - serious
      - The job table holds 512 jobs in a RAM, with a read-ahead window for each client, and the slot identifier is 9 bits wide.
-     - ``unit_regs`` fills the table with 512 jobs.
+     - ``unit_regs`` and ``regs`` on every build fill the table with 512 jobs and require TABLE_FULL on the next push.
    * - SR4
      - With the last parent at cycle 7, the serial path from center update to metric takes 6 cycles where 4 are budgeted, so the tree takes 195 cycles and the RE path 239.
      - serious
      - Each parent carries what its children need, so only the compare and select loop and the last adds remain after the last parent.
-     - Per-stage latency assertion of the tree checker and the latency of every RE in ``top_latency_resident``.
+     - Per-stage latency assertion of the tree checker, and ``latency_resident`` on every build, which fails if any RE takes more than 224 cycles.
    * - SR5
      - A store job truncated by an early TLAST leaves the window entries of its erased REs from an older transport block, and a later rescore outputs confident LLRs from them.
      - serious
@@ -137,39 +137,39 @@ The specification of lattice reduction, the bounds, the real-form contexts, the 
      - A 16-swap channel at the cap of 16 (about half of random 8 x 8 channels reach the cap) needs at least 584 cycles of reduction on the plan's stage counts, so ingress, QR, reduction and the context write come to about 1,064 cycles against 1,024.
      - serious
      - The loop speculates past iterations that keep their pair, the inverse square root takes two steps a stage with both outcomes of the second computed ahead, Q is rotated off the loop from a swap log, the loop starts at RCOL 15, and the final size reduction runs every column of a group in parallel. A pass takes a new reciprocal straight from the Newton-Raphson output, and an overflowing final group costs no slot. The reduction is bounded at 547 cycles by a formula over its events, and the whole chain at 1,021 cycles with the context store's write holds (doc/design.rst).
-     - ``unit_lll`` (the latency of every timed context equals the formula, the bound against its budget), the write-hold assertions of ``tgl_ctx_check`` in every top-level test, ``top_full_prep_paced`` (cap-heavy channels at one matrix per 336 cycles, every context timed against 1,024), and ``throughput-carrier``.
+     - ``unit_lll`` (the latency of every timed context equals the formula, the bound against its budget), the write-hold assertions of ``tgl_ctx_check`` in every top-level test, ``prep_paced`` on every build (cap-heavy channels at one matrix per 336 cycles, every context held to 1,024 cycles), and ``make throughput-carrier``, which is not part of ``make test``.
    * - RV2
      - A zero channel column at sigma^2 = 0 leaves zero diagonals with nonzero entries above them and no flag, so the size condition fails silently. With two equal columns, the final size reduction stopped at the first group that overflowed and left the well-conditioned groups below it unreduced.
      - serious
      - A zero R[j][j] with a nonzero R[j][k] sets DEGENERATE. A group of the final size reduction that overflows is dropped and the lower groups still run.
-     - ``unit_lll`` (vectors with zero columns and equal columns at sigma^2 = 0, size condition checked unless flagged) and the model tests of both cases.
+     - ``unit_lll`` (vectors with zero columns and equal columns at sigma^2 = 0, size condition checked unless flagged), the model tests of both cases, ``top_full_lll_zero_column`` and ``top_noiter_lll_zero_column`` (zero columns at sigma^2 = 0 in 3, 4 and 8 layers, DEGENERATE read from ERROR, the reduction monitor on every context) and ``lll_degenerate`` on the same builds.
    * - RV3
      - The swap rotation saturated R silently. A channel inside the input format (largest entry 15.3, 16 ports, DFT-like columns) gives -38038 in R, saturated to -32768, and R against Q^T Hbar T is off by 4.85 against 0.25 with a clean status.
      - serious
      - A swap whose rotation would saturate an R or displacement entry is not made, and the reduction ends with OVERFLOW.
-     - Model test of the saturating channel, and the overflow contexts of ``unit_lll`` checked bit-exact.
+     - The model test ``test_swap_that_saturates_is_not_made``, the overflow contexts of ``unit_lll`` checked bit-exact, and ``top_full_lll_swap_saturates`` and ``top_noiter_lll_swap_saturates``: four DFT-like channels on 16 ports whose next swap would saturate (the model test ``test_swap_saturation_case`` shows it for each), OVERFLOW read from ERROR, checked bit-exact.
    * - RV4
      - Output leaves in job order and only 64 detected REs can wait behind a rescore job. If the a priori LLRs of a rescore job wait for more REs of later jobs, or for their output, nothing moves.
      - serious
      - Host rule in the interface specification: a rescore job's a priori LLRs must not wait for more than the first 64 REs of later jobs, or for any of their output. A store job held by the window interlock takes no s_re beats.
-     - ``top_full_iter_dr8`` waits within the rule and completes. A host that breaks the rule hangs by design, which no test runs.
+     - ``iter_dr8`` and ``iter_apr_held_credits`` on the full and nolr builds wait within the rule and complete, checked bit-exact. In ``iter_apr_held_credits`` the decoder model holds a rescore job's a priori LLRs until s_re has taken the 60 REs of the detect job behind it and the first beat of the next, then decodes for 400 cycles, and the test requires s_re to be stalled with every credit taken when the decoding time ends. A host that breaks the rule hangs by design, which no test runs.
    * - RV5
      - A store job whose matrix had a framing error outputs its REs with the error flag, but its window entries carried no error, so the rescore output them clean.
      - serious
      - Each window entry carries an error mark, and a rescore of a marked entry sets the error flag.
-     - ``top_full_iter_ch_error`` and ``top_nolr_iter_ch_error``.
+     - ``top_full_iter_ch_error`` and ``top_nolr_iter_ch_error``: two store jobs with an early and a late TLAST on one matrix each, whose rescores must flag exactly the REs of that PRB (24 of 72 and 12 of 24), checked bit-exact.
    * - RV6
      - A rescore of window entries that no store job wrote since reset reads an undefined layer count, modulation and K, so the beats per RE are undefined, and a soft reset in mid-store leaves old lists next to new ones.
      - minor
      - Every entry has a valid bit cleared by both resets. The rescore job's own layer count and modulation frame its s_apr beats and its output, and an entry that is not valid or was written with another layer count or modulation is output as an erasure.
-     - ``top_full_iter_unwritten`` and ``top_nolr_iter_unwritten``.
+     - ``top_full_iter_unwritten`` and ``top_nolr_iter_unwritten`` (never-written entries, a modulation mismatch, and entries rescored after a soft reset), and ``iter_soft_reset_store`` and ``iter_hard_reset_store`` on the same builds (rescores after a reset in mid-store, which read erasures), checked bit-exact.
    * - RV7
      - The interface specification stated 1,024 cycles and one matrix per 336 cycles for any swap cap. At a cap of 255 one channel takes 85 swaps.
      - minor
      - Both figures are stated at the default swap cap of 16, as in the requirements.
-     - Specification text. ``top_full_lll_cap`` runs a cap of 255 with its latency reported but not held to the limit.
+     - Specification text. ``top_full_lll_cap`` and ``top_noiter_lll_cap`` run a cap of 255 with its latency reported but not held to the limit.
    * - RV8
      - Window addressing was defined modulo 2,048, but validation rejected every job that would wrap.
      - minor
      - A store or rescore job is valid when it covers at most 2,048 REs, and its window wraps.
-     - ``top_full_iter_window_wrap`` (a store and its rescore across the end of the window).
+     - ``top_full_iter_window_wrap`` and ``top_nolr_iter_window_wrap`` (a store and its rescore across the end of the window).

@@ -131,11 +131,21 @@ iter_push_on_pop                       40 groups of a rescore job and three dete
                                        123 cycles, so the next rescore job is pushed within a few cycles
                                        of the head job's pop and exactly on it in several groups (the
                                        case is written by ``dv/tests/iter_push_on_pop.py``)
+iter_apr_held_credits                  a rescore job whose a priori LLRs are held until s_re has taken the 60
+                                       REs of the detect job behind it and the first beat of the next, and
+                                       then decoded for 400 cycles, with s_re required to be stalled with
+                                       every credit taken when the decoding time ends
 iter_hard_reset_store                  rst_n in the middle of a store job and then of a rescore job
 iter_soft_reset_store                  soft reset in the middle of a store and of a rescore with every
                                        input stalled
 lll_reset_prep                         rst_n and then a soft reset, each while a cap-heavy context is in
                                        preparation
+lll_zero_column                        zero channel columns at sigma^2 = 0 in 3, 4 and 8 layers, which end
+                                       DEGENERATE, then a clean job
+lll_swap_saturates                     four DFT-like channels on 16 ports whose next swap would saturate R,
+                                       which end with OVERFLOW, then a clean job (the cases of
+                                       ``lll_zero_column`` and ``lll_swap_saturates`` are written by
+                                       ``dv/tests/lll_given_channels.py``)
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -156,7 +166,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -178,14 +188,15 @@ K 1 to 8                                 all           layers_modulations, rando
                                                        (full, noiter)
 Detection rate                           all           throughput_full (full), throughput (nolr, noiter), at 8 layers,
                                                        16 ports, 64-QAM and K = 8
-Latency with the context resident        all           latency_resident, packing_gaps (full)
+Latency with the context resident        all           latency_resident, packing_gaps, and the RE path timing
+                                                       contract of the unit checkers in every test
 Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
                                                        latency_resident
 LLR values, NR order and m_llr packing   all           every test, beat by beat against the model (tkeep, one or two
-                                                       beats per RE, tag, TLAST), packing_gaps (full)
+                                                       beats per RE, tag, TLAST), packing_gaps
 LLR rounding at a midpoint               all           llr_bias
-Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate, lll_corner (full,
-                                                       noiter)
+Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate (full, noiter),
+                                                       lll_corner (full, noiter)
 Noise variance of zero                   all           noise_zero (full, nolr), lll_corner (full, noiter), iter_dr7
                                                        (full, nolr)
 SIC centers outside the bounds           all           center_outside (full, nolr), lll_corner (full, noiter)
@@ -195,22 +206,25 @@ Layer counts back to back                all           random_mixed_a, layers_ba
                                                        layers_back_to_back_backpressure (full, nolr), lll_corner
                                                        (full, noiter)
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
-                                                       ctx_readback, irq_errors, and the reduction monitor in every
-                                                       test
+                                                       lll_zero_column, lll_swap_saturates, ctx_readback,
+                                                       irq_errors, and the reduction monitor in every test
+Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
+                                                       contexts), the reduction monitor (full, noiter)
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
-                                                       iter_rate (rate)
-Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (64 REs of
-                                                       later jobs), iter_push_on_pop
+                                                       iter_rate (held to 4 cycles per RE)
+Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (24 REs of
+                                                       later jobs and a beat), iter_apr_held_credits (60 REs and a
+                                                       beat, then every credit), iter_push_on_pop
 Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
 Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
 Store and rescore pushes rejected        noiter        regs, counters, irq_errors
-Context ownership and bank reuse         all           bank_reuse_short, ctx_readback_busy, bank_reuse (full);
-                                                       iter_dr4 (full, nolr)
-s_re framing errors                      all           re_early_last, re_late_last_wide, irq_errors;
-                                                       re_early_last_split (full, noiter), re_late_last (full);
-                                                       iter_truncated_store (full, nolr)
-s_ch framing errors                      all           ch_early_last, irq_errors, ch_late_last (full, noiter);
-                                                       iter_ch_error (full, nolr)
+Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy; iter_dr4
+                                                       (full, nolr)
+s_re framing errors                      all           re_early_last, re_early_last_split, re_late_last,
+                                                       re_late_last_wide, irq_errors; iter_truncated_store (full,
+                                                       nolr)
+s_ch framing errors                      all           ch_early_last, ch_late_last, irq_errors; iter_ch_error (full,
+                                                       nolr)
 s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
 Descriptor validation, rejected pushes   all           regs (every rule, TABLE_FULL, PUSH_BLOCKED), invalid_descriptor
 Register access rules                    all           regs (reset values, access types, strobes, SLVERR, W1C,
@@ -227,12 +241,12 @@ irq                                      all           every test (JOB_DONE), re
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
                                                        through it), hard_reset (full), lll_reset_prep (full, noiter);
                                                        iter_hard_reset_store (full, nolr)
-Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold, iter_soft_reset,
-                                                       iter_soft_reset_store (full, nolr), lll_reset_prep (full,
-                                                       noiter)
-Backpressure on m_llr                    all           random holds in most tests, the ``_backpressure`` tests (full);
-                                                       layers_back_to_back_backpressure (nolr), credits_full (full,
-                                                       noiter)
+Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold; iter_soft_reset
+                                                       (full, nolr), iter_soft_reset_store (full, nolr),
+                                                       lll_reset_prep (full, noiter)
+Backpressure on m_llr                    all           random holds in most tests, credits_full, the
+                                                       ``_backpressure`` tests (full); layers_back_to_back_backpressure
+                                                       (nolr)
 Context readback                         all           ctx_readback, ctx_readback_loads, ctx_readback_busy,
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
@@ -245,7 +259,9 @@ These are not checked at the top level:
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
-* heavy backpressure on the build without reduction beyond ``layers_back_to_back_backpressure``, since ``credits_full`` does not run there.
+* that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
+* a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
+* heavy random backpressure without the iterative pass, where no ``_backpressure`` test runs and ``credits_full`` holds m_llr instead. Without reduction only ``layers_back_to_back_backpressure`` runs.
 
 Context readback
 ----------------
