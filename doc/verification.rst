@@ -202,9 +202,8 @@ Noise variance of zero                   all           noise_zero (full, nolr), 
 SIC centers outside the bounds           all           center_outside (full, nolr), lll_corner (full, noiter)
 All survivors sharing a bit              all           shared_bit (full, nolr), lll_corner (full, noiter)
 Single-layer QPSK                        all           single_layer_qpsk (full, nolr), lll_corner (full, noiter)
-Layer counts back to back                all           random_mixed_a, layers_back_to_back (full);
-                                                       layers_back_to_back_backpressure (full, nolr), lll_corner
-                                                       (full, noiter)
+Layer counts back to back                all           random_mixed_a, layers_back_to_back_backpressure,
+                                                       layers_back_to_back (full), lll_corner (full, noiter)
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
                                                        lll_zero_column, lll_swap_saturates, ctx_readback,
                                                        irq_errors, and the reduction monitor in every test
@@ -244,9 +243,9 @@ rst_n in mid-traffic                     all           hard_reset_short (two cyc
 Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold; iter_soft_reset
                                                        (full, nolr), iter_soft_reset_store (full, nolr),
                                                        lll_reset_prep (full, noiter)
-Backpressure on m_llr                    all           random holds in most tests, credits_full, the
-                                                       ``_backpressure`` tests (full); layers_back_to_back_backpressure
-                                                       (nolr)
+Backpressure on m_llr                    all           random holds in most tests, credits_full,
+                                                       layers_back_to_back_backpressure, the other ``_backpressure``
+                                                       tests (full)
 Context readback                         all           ctx_readback, ctx_readback_loads, ctx_readback_busy,
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
@@ -261,7 +260,7 @@ These are not checked at the top level:
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
 * a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
-* heavy random backpressure without the iterative pass, where no ``_backpressure`` test runs and ``credits_full`` holds m_llr instead. Without reduction only ``layers_back_to_back_backpressure`` runs.
+* heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
 Context readback
 ----------------

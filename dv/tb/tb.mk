@@ -33,11 +33,11 @@ TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readb
 # WHAT EACH REDUCED BUILD CHANGES
 # Without reduction the search runs on the sorted QR alone, so that build also runs the corner cases of
 # detection, heavy backpressure, its own rate and paced preparation. Without the iterative pass the output
-# path has no rescore jobs to merge, so that build also runs the drain and credit tests of the output and the
-# rounding case of the LLR unit.
+# path has no rescore jobs to merge, so that build also runs the drain, credit and backpressure tests of the
+# output and the rounding case of the LLR unit.
 TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_modulations \
   random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput prep_paced credits_full
-TB_NOITER_TESTS := soft_reset_hold credits_full layers_modulations llr_bias
+TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure layers_modulations llr_bias
 
 # REVIEW FINDINGS
 # The tests of the serious findings of doc/design_review.rst run on every build, because framing, context
