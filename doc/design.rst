@@ -21,13 +21,15 @@ The last three keep their defaults in every shipped build. Smaller sizes are set
 Build                      Parameters                  Leaves out
 =========================  ==========================  ==============================================================
 full                       ``LR_EN=1 ITER_EN=1``       nothing
-nolr                       ``LR_EN=0 ITER_EN=1``       ``tgl_lll``, ``tgl_bounds``, the transform memory of the
-                                                       context store and the back-transform of ``tgl_llr``
-noiter                     ``LR_EN=1 ITER_EN=0``       ``tgl_iter``, the a priori side of ``tgl_ingress``, the store
-                                                       path of ``tgl_llr`` and the rescored path of ``tgl_egress``
+nolr                       ``LR_EN=0 ITER_EN=1``       ``tgl_lll``, ``tgl_bounds``, the transform memory and
+                                                       reduction status of the context store, and the
+                                                       back-transform of ``tgl_llr``
+noiter                     ``LR_EN=1 ITER_EN=0``       ``tgl_iter``, the a priori side of ``tgl_ingress`` with the
+                                                       rescore hand-over of RE ingress, the store path of
+                                                       ``tgl_llr`` and the rescored path of ``tgl_egress``
 =========================  ==========================  ==============================================================
 
-Without reduction, the QR outputs go to the context store as they are, with ``T = I`` and the bounds of the constellation, and the LLR unit takes ``x = z``. Without the iterative pass, ``s_apr_tready`` stays low and store and rescore jobs are rejected at the push.
+Every build compiles the same file list (``rtl/tgl_rtl.f``), and the two parameters drop these parts by generate blocks. Without reduction, the QR outputs go to the context store as they are, with ``T = I`` and the bounds of the constellation, and the LLR unit takes ``x = z``. Without the iterative pass, ``s_apr_tready`` stays low and store and rescore jobs are rejected at the push.
 
 Units
 -----
@@ -122,7 +124,7 @@ The requirement is 224 cycles. The worst RE latency measured end to end at 8 lay
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 
-The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers: the tree search holds 480,522 of the full build's 718,678 registers (``make synth`` at b8a9cc3, counted by instance path in the netlist).
+The reference on the fixed-point design of iterative LR-aided K-best detection (section 2.2) expands a child only once all of its better siblings have been taken by the merge, which bounds the children per level by 2K - 1. We score every child a parent can contribute (at most K, in Schnorr-Euchner order) as soon as the parent arrives, and the merge then takes the heads. An on-demand child is known only after the merge has retired its sibling, and scoring it takes the center update, the square and the add of about four stages, so a merge that retires one survivor per cycle would wait on it at every step. Scoring ahead keeps the merge at one survivor per cycle and the stage at 11 cycles, and the survivors are the same, because the enumeration order per parent is exact. The cost is registers, since the tree search holds 480,522 of the full build's 718,678 registers (``make synth`` at b8a9cc3, counted by instance path in the netlist).
 
 Context preparation timing
 --------------------------
@@ -245,3 +247,80 @@ Soft reset
 ----------
 
 A soft reset runs through drain, reset and flush phases (interface specification, Resets). The datapath units take the reset from ``tgl_ctl_if``. The QR array has no datapath reset port, so its reset input is the AND of ``rst_n`` and the datapath reset.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each shipped build whole at the slow corner. The sign-off rule is the layout estimate of synthesis (wires, clock tree, port buffers) with every register-to-register path lengthened by 5 % of the period, at the unrelaxed clock of 2,713 ps. The slack under ideal clocks before repair is reported and not gated. Synthesis trades spare time for area, so the margin of the estimate stays small by its own choice.
+
+The runs in the README are of one RTL (cab3d85 and 7a74aaf differ only outside ``rtl/``). Their latest paths in the full and nolr builds lie in the CORDIC stages of internal units 3 and 11 of the QR array. The noiter build missed the clock by 173 ps, in two runs with the same result, on the path from the scaled candidate metrics of the LLR unit through the pair difference, rounding and clamp to ``pair_llr``. It met the clock with 44 ps to spare at 64297f9, before the folded rescoring, the splits of the context store and RE ingress, the new unit boundaries, the shorter reduction and the STATUS wait code. The same path meets the clock in the full build, and the LLR unit's layouts (``llr_lr`` without the store path) meet it. Commit 83a0e06 then split the pair differences at the clamp bit and moved the clamp after the slot selection, and commit 0a6629b changed the wait code in the register unit and a priori ingress. No build has been synthesized on that RTL.
+
+Synthesis of ``tgl_iter`` alone met the clock with 19 ps to spare before the fold of the rescoring pipeline and 12 ps after it, with 163,519 and 145,695 cells and 40,311 and 32,498 registers. The fold halved the rescoring multipliers from 32 to 16.
+
+Place and route
+---------------
+
+The design is far above the flow's guide of 40,000 cells, so ``make pnr`` takes it unit by unit. Each unit is synthesized alone and laid out by the stock flow with the router at the WC and BC corners, from one configuration (``syn/config.mk``), one constraint file (``syn/constraints.sdc``) and the unit table ``syn/pnr/units.mk``. A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at both corners with minimum and maximum delays on every port, and the routed netlist is proved equal to the unit's RTL. The README lists how each unit is cut and the figures of every run.
+
+Reset check
+~~~~~~~~~~~
+
+Units with listed reset outputs also run their synthesized netlist from unknown values through reset, with every other input held low. The bench asserts ``rst_n``, or the resets that the unit's row names with their levels (the reduction engine's active-high ``reset`` in the Givens rotation, the swap loop, the final size reduction and the inverse square root). It checks the listed outputs in the last of 16 reset cycles and in 32 idle cycles after it. All 24 units that then had listed outputs left reset with them known in ``make pnr-reset-UNIT`` at commit 8816bd6. The four units with the engine's reset were first checked there, and the others had also passed in their layout runs. Since then the rows of ``llr``, ``llr_lr`` and ``regs`` list outputs too (26 units in all).
+
+The bench has known gaps:
+
+* It holds the datapath reset of the stream and context units low, as the design does while ``rst_n`` is low, so the soft reset alone is not checked from unknown values.
+* Its idle inputs never raise a valid, so the data outputs listed under a valid are not checked in any unit.
+* A missing reset on a pipeline stage behind a reset one is hidden by the 16-cycle reset, although ``rst_n`` may be as short as two cycles.
+* It cannot simulate a netlist that holds boxes, so ``out_valid`` of the internal QR units and of ``lll_engine`` is not checked. It was known after reset in the flat layouts of the QR units.
+
+Blocks and abstracts
+~~~~~~~~~~~~~~~~~~~~
+
+A row of the unit table may hold other rows as blocks (``PNR_BLOCKS_unit``). Each block is laid out first and leaves an abstract, written by the flow's abstract step from its routed design: a LEF view and a Liberty timing model for each corner. The parent is synthesized with the block modules as black boxes timed by their WC models, placed with the blocks as macros and timed through their pins at both corners, where setup and hold slack must not be negative either. Its routed netlist is proved equal to its RTL with the blocks compared at their pins, and the boxes of the reference and the block instances of the netlist must be exactly those of the row. A parent passes only if its blocks pass, and it is still laid out on the abstract of a failed block.
+
+Each level keeps one metal layer more than the level below it. A block without blocks routes up to M5 under the platform's block grid and has its power pins there, a block with blocks routes up to M6, and a unit at the top of the hierarchy uses every layer up to M7. A unit with blocks lays its grid by ``syn/pnr/pdn.tcl``, whose stripes of the next layer pass over each block and join its power pins. ``make pnr-UNIT`` first lays out the blocks that have no layout yet, and ``make pnr`` lays out every block before its parent.
+
+Several rows may lay out one module with other parameters, such as the twelve internal units of the QR array. Synthesis and the equivalence reference of a parent name each block instance that is given parameters after its set of values (``tgl_qrd_unit__`` and a hash), and an instance without parameters keeps the module's name. Every such box must match exactly one block row with the same module and the same ``PNR_PARAMS``, compared as numbers, so a block row lists every parameter that the parent sets, also one at its default value. A box without a row or with two rows fails the parent before synthesis. The abstract of the matched row is copied into the parent's folder under the box name (LEF macro, Liberty library and cell, GDS top cell) and placed from there.
+
+The block flow has these limits:
+
+* Synthesis takes no timing model for a box named by its parameters, so it assumes the pin timing of such a box, and only the routed parent is timed through it.
+* A parent reuses a block's layout without checking that it is newer than the block's RTL.
+* Whether a unit is laid out as a block follows from the rows of ``PNR_UNITS``, so a call with another unit list can leave a block without its abstract.
+* The steps that only a routed unit with blocks reaches (the box lists, the slack at the block pins and the proof with boxes) have run in the internal units of the QR array, each by ``make pnr-UNIT``, and not in one ``make pnr`` pass.
+
+Proofs and extraction
+~~~~~~~~~~~~~~~~~~~~~
+
+The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s undecided in ``make pnr``, and passed in 3,627 s in a second attempt run by hand on the same routed netlist with a budget of 3,900 s. ``make pnr`` now gives each proof 7,200 s, which also covers units laid out side by side on a shared machine. Every proof leaves registers free rather than matched one to one. The proofs of egress, ctx, iter, lll_loop, ingress and several control units let unknown values of the reference match anything, and no proof cuts arithmetic. The split of the context store into ``tgl_ctx`` and ``tgl_ctx_readback`` was proved unchanged only at 8 PRBs per bank, because the full-size proof ran out of its budget, and simulation covers the full size. Both corners are timed on one extraction, and the DRC count is the router's own.
+
+Final size reduction
+~~~~~~~~~~~~~~~~~~~~
+
+The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. Its pins sit on two layers of each edge at every track, so its die is sized at 40 % utilization like those of the other units. Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree (``syn/constraints.sdc`` gives the figures and their source). Its timing is repaired once more on the extracted routes, because the repair before routing left one output 1.45 ps short of hold at BC. It passed ``make pnr-lll_final`` at commit 2252e01, whose RTL of the unit is that of b8806fd, with a proof of 434 s, and in ``make pnr`` at 059bec7 with the same figures, its outputs known after the engine's reset and a proof of 1,949 s on a loaded machine. Its worst setup path at WC ends at the write enable of the group (group_we).
+
+The port delays come from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module, and not from a make target. The budgets that they assume across ``tgl_lll`` are checked by no layout, because the dispatch of ``tgl_lll`` has no row. A later estimate of the engine alone gives 1,084 ps for the path from ``group_j``, which the WC setup slack at ``group_j`` in the layout of 2252e01 (1,123 ps) covers.
+
+Reduction engine
+~~~~~~~~~~~~~~~~
+
+lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`` at 3f0d264, each by ``make pnr-UNIT``, routed up to M5 under the platform's block grid, and they wrote their abstracts. Their proofs took 37, 61 and 182 s, and writing the timing models of both corners took about 1, 6 and 14 minutes.
+
+``lll_engine`` (``make pnr-lll_engine`` at ba14159) was synthesized with the three blocks as boxes to 44,053 cells, of which 8,963 are registers. At 20 % utilization, with the swap loop placed in the middle by a script, it stopped in global routing with 376,316 tracks short on 258,020 gcell edges. The router names the channel between the swap loop and the Q store, which 5,097 nets must cross over 4,594 tracks. A first run at 40 % utilization, where the macro placer put the loop 16 um from the die edge, was 1,010,060 tracks short after 9 of its 30 rounds and was stopped. The loop's 11,050 pins lie on all four sides in an order chosen by its own layout, while the engine's arrays drive both these pins and the engine's matrix ports. The loop's pins should therefore be placed from the engine's floorplan, by side and in bus order, and the Q store kept away from the loop.
+
+Both attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
+
+QR array
+~~~~~~~~
+
+The internal units of the QR array were first laid out flat. Unit 0 passed at 6ea2442 only with the longer proof budget above, and unit 6 (``make pnr-qrd_unit6`` on the RTL of 7c83b6e) passed with a proof of 6,300 s on a machine loaded 25 to 40 deep. Most of a unit's proof goes to its six gain compensations, one of which alone took 512 s of CPU. Writing their constant products as sums of shifted copies made the proof of one gain compensation about three times faster, but not that of a routed unit, so the RTL keeps its products. Every internal unit now holds its gain compensations as blocks of two rows, gain_comp_addend (two instances) and gain_comp_plain (four), which list every parameter that the unit sets. Both were laid out at 90fe85d up to M5 and wrote their abstracts, with proofs of 579 s and 101 s. The boundary cell holds one of each and keeps them flat, because its flat proof takes minutes and its reset check stays.
+
+All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time on two cores each. Each unit's six boxes were matched to the two rows, counted alike in the reference and in the synthesized and routed netlists, and compared at their pins, and the proofs took 34 to 43 s. The slack at the block pins was not negative at either corner, and its worst figures over the twelve units were 409 ps of setup and 44 ps of hold at WC and 19 ps of hold at BC, on paths into the blocks. The flow of a unit took 123 to 172 s up to M6, and writing its abstract about 1 to 2 minutes more. The abstract is a macro 110 um square with 3,238 pins on M4 and M5.
+
+``qrd`` (``make pnr-qrd`` at 90fe85d, with the boundary cell and the reciprocal laid out again as blocks up to M5 at the same commit) was synthesized with its 14 blocks as boxes to 32,378 cells, of which 8,309 are registers, and every box was matched to its row. At 30 % utilization the core is 510,164 um2, about 714 um square, for 153,618 um2 of cells and blocks. The clock tree repair left setup 168 ps short at WC by its estimate, at the ``unit_x`` pins of the units, which take the outputs of every other unit across the die. Global routing with the blocks under M7 was 1,475,731 tracks short in its first routes and 211 tracks short on 206 gcell edges after its 30 extra rounds. After the repair that follows it, the incremental routing left the die too crowded, all nets were routed anew, and the router stopped on its congestion limit after 1,481 s of the flow, so ``qrd`` has no figures. The router names the edge of the boundary cell (``u_boundary``), which 2,336 nets must cross over 1,943 tracks. The boundary cell is a macro 63 um square with 1,797 pins, and its direction and negate words reach every unit. The run also counted 2 % of the die over what detailed routing can fill, up to 154 % near (535.8, 308.9) um. Before a second attempt, the boundary cell should be given a larger die or a channel of its own, and the broadcast words a register stage or a placement of the units around their sources. Pins of the unit and boundary abstracts were reported without a timing arc, among them ``out_col[3]`` of units 0 to 2 and ``lag_second[0]`` of the boundary cell, so no path through these pins would be timed in the parent.
+
+Paths across units
+~~~~~~~~~~~~~~~~~~
+
+STATUS[6:4] is computed in the register unit from the wait and seq outputs of the three ingress sides and the held state of m_llr, which leave ingress and egress without a register. The path from the stream ports through ingress into the register unit's flop is timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds it whole. ``tgl_top`` holds no logic of its own beyond the AND of the datapath reset, so it has no row.
