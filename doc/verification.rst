@@ -3,7 +3,7 @@ Verification
 
 Expected values come from one bit-true transaction model in Python and NumPy (``dv/model``), written from the interface specification and the numerics note without reading the RTL. The model turns a test case (``dv/tests/cases/*.json``) into the stimulus of the three input streams, the host's register script and the expected m_llr beats. The SystemVerilog testbench (``dv/tb``) plays the stimulus through its plant models and compares every output beat with the model's. Where the RTL and the model disagree, the specification decides which one is fixed.
 
-The testbench runs in the simulator and builds in Verilator. Every top-level test starts from a random two-state state of the design, so nothing relies on initial values, and runs with every assertion of the bound checkers on.
+The testbench runs in the simulator, and it must also build in the open simulator that measures coverage (tools/README.rst). Every top-level test starts from a random two-state state of the design, so nothing relies on initial values, and runs with every assertion of the bound checkers on.
 
 Plant models
 ------------
@@ -20,7 +20,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low (``dv/tb/tb_port_checker.sv``);
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
-* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``);
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared;
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
@@ -67,6 +67,8 @@ Top-level tests
 Test                                   Content
 =====================================  ======================================================================
 regs                                   reset values, access types, SLVERR, W1C, shadows, validation errors
+status_wait                            single_layer_qpsk, then a job pushed without its matrices, whose
+                                       STATUS wait code must read 1 (s_ch)
 random_mixed_a, random_mixed_b         random jobs over layers, ports, modulations and K with backpressure
 random_k_sweep                         K from 1 to 8
 layers_back_to_back                    jobs with different layer counts back to back
@@ -177,7 +179,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -228,12 +230,12 @@ Window order and held stores             full, nolr    iter_apr_before_store, it
 Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
 Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
 Store and rescore pushes rejected        noiter        regs, counters, irq_errors
-Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy; iter_dr4
+Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy, iter_dr4
                                                        (full, nolr)
 s_re framing errors                      all           re_early_last, re_early_last_split, re_late_last,
-                                                       re_late_last_wide, irq_errors; iter_truncated_store (full,
+                                                       re_late_last_wide, irq_errors, iter_truncated_store (full,
                                                        nolr)
-s_ch framing errors                      all           ch_early_last, ch_late_last, irq_errors; iter_ch_error (full,
+s_ch framing errors                      all           ch_early_last, ch_late_last, irq_errors, iter_ch_error (full,
                                                        nolr)
 s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
 Descriptor validation, rejected pushes   all           regs (every rule, TABLE_FULL, PUSH_BLOCKED), invalid_descriptor
@@ -252,9 +254,9 @@ irq                                      all           every test (JOB_DONE), re
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
-                                                       through it), hard_reset (full), lll_reset_prep (full, noiter);
+                                                       through it), hard_reset (full), lll_reset_prep (full, noiter),
                                                        iter_hard_reset_store (full, nolr)
-Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold; iter_soft_reset
+Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold, iter_soft_reset
                                                        (full, nolr), iter_soft_reset_store (full, nolr),
                                                        lll_reset_prep (full, noiter)
 Backpressure on m_llr                    all           random holds in most tests, credits_full,
@@ -266,7 +268,7 @@ Context readback                         all           ctx_readback, ctx_readbac
 
 ``status_waits`` failed on every build at commits ae9e8fd and 9a8bdc2. When the oldest job had taken all its input and its first beat was held on m_llr, STATUS showed the wait of the younger job behind it (1, s_ch) where the interface note gives 5 (m_llr). The register file now compares the seq that each input side reports on with the oldest job of the table, and the test passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``).
 
-``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well: with the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
+``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well. With the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
 
 These are not checked at the top level:
 
@@ -300,7 +302,7 @@ A BUSY or FREE context returns whatever the store holds. The words of a BUSY con
 Formal proofs
 -------------
 
-``make formal`` runs nine SymbiYosys proofs on the product's own RTL, with reduced size parameters set in each harness: ``RE_CREDITS_P = 4``, ``RUN_RES_P = 4``, ``LOAD_LEAD_P = 4`` (2 in the order proof), ``JOB_DEPTH_P = 4``, two PRB runs, two rescore jobs and four PRBs per bank. A job of the ingress harness has one or two PRBs and one or two symbols (4 to 16 REs), and a job of the order harness has one PRB and one symbol (4 REs). Every job takes its own layer count (1 to 8) and modulation.
+``make formal`` runs nine proofs of the formal tool (tools/README.rst) on the product's own RTL, with reduced size parameters set in each harness: ``RE_CREDITS_P = 4``, ``RUN_RES_P = 4``, ``LOAD_LEAD_P = 4`` (2 in the order proof), ``JOB_DEPTH_P = 4``, two PRB runs, two rescore jobs and four PRBs per bank. A job of the ingress harness has one or two PRBs and one or two symbols (4 to 16 REs), and a job of the order harness has one PRB and one symbol (4 REs). Every job takes its own layer count (1 to 8) and modulation.
 
 ==================  ===============================================  ===========================
 Proof               Properties                                       Kind
@@ -323,7 +325,7 @@ ingress_order       job order, RE numbering, layer count and         k-induction
 ingress_order_iter  the same with the iterative pass                 k-induction, depth 6
 ==================  ===============================================  ===========================
 
-The k-induction harnesses tie every pipeline place to a reference queue, and those invariants exist only in the proofs. Every other property is also a concurrent assertion bound into every simulation (``formal/*_sva.sv``). ``make formal-mutants`` plants a fault for each proof in a copy of the RTL and requires every proof to fail on its fault.
+The k-induction harnesses tie every pipeline place to a reference queue, and those invariants name signals inside the units and exist only in the proofs. The harnesses are smaller than the product in two more ways. The ingress_iter proof holds two rescore jobs where the product holds four. The order proof stands in a two-cycle delay line for rotation, tree search and LLR unit, whose own timing contract is asserted only in simulation, and its egress has no iterative pass. Every other property is also a concurrent assertion bound into every simulation (``formal/*_sva.sv``). ``make formal-mutants`` plants a fault for each proof in a copy of the RTL and requires every proof to fail on its fault.
 
 The three ordering proofs are unbounded, so at these sizes they hold across any number of jobs back to back, whatever their layer counts. The harness lists each job when it is first offered and follows one cursor (job, RE index) along every place an RE or run can sit, in RE order:
 
@@ -386,7 +388,7 @@ The wait code of STATUS was added after the random draws, so its rows M50 to M65
      --lines rtl/tgl_regs.sv:344-382,rtl/tgl_regs.sv:485-487,rtl/tgl_ingress.sv:164-183,rtl/tgl_ingress_apr.sv:199-200,rtl/tgl_egress.sv:413 \
      --tests top_status_wait,top_status_waits,top_iter_status_held,top_iter_status_wait,top_iter_status_second
 
-Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s). The wait-code fix of 0a6629b rewrote the lines of M57 and M64, which then left the table for ``dv/mutants/retired.tsv``, and the other fourteen moved with their statements. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s). The wait-code fix of 0a6629b rewrote the lines of M57 and M64, which then left the table for ``dv/mutants/retired.tsv``, and the other fourteen moved with their statements. No row is a known survivor today, and ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
 Anchors
 -------
@@ -400,7 +402,7 @@ The base defaults to ``HEAD``, which is right when the working tree holds only t
 Coverage
 --------
 
-``make coverage`` runs the unit tests and a set of top-level tests of each shipped build (``dv/coverage/coverage.mk`` lists them) in Verilator from a random start state, merges the counts and writes ``build/coverage/all/report.txt``: line and branch coverage per RTL file and per build, and the count of every cover point. It fails below 90 % of the lines or branches, on a cover point never hit, on a failed run, and on an exclusion or a known miss that no longer matches. Exclusions (``dv/coverage/exclusions.txt``) each carry a reason: the constant functions that only set parameters, back-to-back reads of memories whose schedule spaces their reads, and cover points that the RTL cannot reach at the top level, each with the argument from the RTL. Cover points that no run reaches yet are listed with reasons in ``dv/coverage/known_misses.txt`` and reported without failing. A coverage run restricted to a few top-level tests of one build is::
+``make coverage`` runs the unit tests and a set of top-level tests of each shipped build (``dv/coverage/coverage.mk`` lists them) in the coverage simulator from a random start state, merges the counts and writes ``build/coverage/all/report.txt``: line and branch coverage per RTL file and per build, and the count of every cover point. It fails below 90 % of the lines or branches, on a cover point never hit, on a failed run, and on an exclusion or a known miss that no longer matches. Exclusions (``dv/coverage/exclusions.txt``) each carry a reason: the constant functions that only set parameters, back-to-back reads of memories whose schedule spaces their reads, and cover points that the RTL cannot reach at the top level, each with the argument from the RTL. Cover points that no run reaches yet are listed with reasons in ``dv/coverage/known_misses.txt`` and reported without failing. A coverage run restricted to a few top-level tests of one build is::
 
     make coverage-report COV_UNITS= COV_BUILDS=full COV_GROUPS=full COV_PARTIAL=1 \
       COV_TOP_TESTS_full="prep_loaded credits_full" COV_REPORT_DIR=build/coverage/some_tests
@@ -413,16 +415,21 @@ Cover points
 * Erasures and a trigger in the cycle a run starts (ingress checker), and window entries with the error mark alone (iterative pass checker).
 * Rescored REs issued two cycles apart, and an a priori response held while the rescore pipeline works on the second half of an RE (iterative pass checker).
 * RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
-* A rescore job pushed in the cycle the head job pops (FIFO checker on the rescore job FIFO), reached by ``iter_push_on_pop``.
+* A rescore job pushed in the cycle the head job pops (FIFO checker on the rescore job FIFO), reached by ``iter_push_on_pop``. The case reaches that cycle through the random s_apr gaps of the testbench, which put the push on the pop 3 times in its 40 groups in the coverage run at seed 1. Another seed or a change of the rescore timing can move every group off that cycle, and the report would then fail on the point.
 * A reduction that ends both capped and degenerate (reduction checker), reached in ``unit_lll`` and by ``lll_cap_degenerate``.
 
 The excluded cover points of the bounds, reduction and ingress checkers are disabled in reset, so their arguments cover the reset cycles as well. The RAM checker has no reset input.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the whole synthesized netlist of a build from unknown values through a two-cycle reset, checks that every control output is low in reset and known after it, and then passes ``single_layer_qpsk`` with all 72 LLR beats equal to the model. The netlist runs without timing, and it is the synthesized netlist, not a routed one. The RTL's bound checkers, the reduction monitor, the preparation timer and the monitor of the context store's write holds cannot see into a netlist and are left out. ``syn/gls/netlist_tb.py`` removes the last three from a copy of the testbench by pattern.
 
 Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
-* Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model at the ends of the input ranges found none above 2^19.1, and we have no stimulus that reaches them. The word lengths alone allow them, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either.
-* The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat, because the design sends a context's prep beats back to back.
+* Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
+* The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
 * No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 16d657e), so the limit is checked but its worst case is not provoked.
