@@ -63,12 +63,12 @@ First review
    * - DR10
      - With 25 CORDIC engines the QR takes one row per 21 cycles, and the array needs 450 to 510 cycles against its 440.
      - minor
-     - About 32 engines, one row every 16 cycles, direction bits passed stage by stage. The QR is budgeted at 400 cycles.
+     - About 32 engines, one row every 16 cycles, direction bits passed stage by stage, and a QR budget of 400 cycles. The design later took 38 engines at one row every 15 cycles, because 16 cycles gave about 409 cycles of latency under the pipelining rule, and the real-form output raised the budget to 417 cycles (design note, QR array).
      - Interval and latency assertions of ``unit_qrd``.
    * - DR11
      - A 256-bit Q port is read 33 of every 48 cycles by the rotation unit, so a context write takes 99 to 132 cycles.
      - minor
-     - The rotation field memory is 512 bits wide and holds Q1^H as complex words, so a run reads 9 beats in 48 cycles.
+     - The rotation field memory is 512 bits wide. It first held Q1^H as complex words, 9 beats per run of 48 cycles. With the real-form contexts a run reads 18 words from two banks by word parity, so a context write waits at most one cycle for a load (design note, Context store write stalls).
      - The write-hold assertions of the context store checker in every top-level test (a per-beat limit and 32 cycles per context), and ``top_full_prep_loaded``, where every context is prepared while detection loads the other bank and is held to 1,024 cycles.
    * - DR12
      - Consumer caches loaded at admission need 6 entries for the LLR unit, or admission slips to 88.5 M RE/s.
@@ -96,7 +96,7 @@ Second review
    * - SR1
      - The extended channel adds sigma^2 times the squared norm of s to every candidate metric. At one layer, one port, h = 1 and 16-QAM with the I sample midway between two levels, the max-log LLR of b2 is 0, but the plan gives +0.8.
      - serious
-     - The LLR unit subtracts the regularization term from each candidate metric before the minima (numerics note, LLR step 2).
+     - The LLR unit subtracts the regularization term from each candidate metric before the minima (numerics note, LLR step 3).
      - ``llr_bias`` on every build, checked bit-exact, and the model test of the midway case (``dv/model/tests/test_llr_bias.py``).
    * - SR2
      - A source presents job A's last s_re beat with TREADY low when the host starts a soft reset. The stale beat is taken as job B's first beat, and every later job is one packet behind.
