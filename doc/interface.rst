@@ -58,7 +58,7 @@ The ports and their packing are the same in every build. A build without the ite
 Streams
 -------
 
-Every complex word on a stream is 32 bits, with I in ``[15:0]`` and Q in ``[31:16]``, both S4.11. Entry ``n`` of a beat sits at ``tdata[32n+31:32n]``. Stream ports follow AXI4-Stream: a beat moves in a cycle where both ``tvalid`` and ``tready`` are high. An input stream takes beats only for a job in the job table. A beat presented before its job is pushed is held by the source and taken as the first beat of that job once the job is pushed.
+Every complex word on a stream is 32 bits, with I in ``[15:0]`` and Q in ``[31:16]``, both S4.11. Entry ``n`` of a beat sits at ``tdata[32n+31:32n]``. Stream ports follow AXI4-Stream. An input stream takes beats only for a job in the job table. A beat presented before its job is pushed is held by the source and taken as the first beat of that job once the job is pushed.
 
 Channel stream (s_ch)
     Each matrix is 17 beats. The header beat carries the noise variance ``sigma^2`` in ``[15:0]`` (U2.14), and the other bits are ignored. Beats 1 to 16 carry one receive port each, port ``k`` in beat ``k+1``, with layer ``j`` in entry ``j``. ``tlast`` is high on beat 16. Entries for ports at or above the job's port count, and for layers at or above its layer count, are ignored. Matrices are sent in job order and, within a job, for PRBs in ascending order.
@@ -156,8 +156,8 @@ Context readback
     Field  Content                      Words
     =====  ===========================  ================================================================
     0      rotation rows ``Q``          ``16r + k`` holds ``Q[r][2k]`` in ``[15:0]`` and ``Q[r][2k+1]`` in ``[31:16]``
-    1      tree data                    ``16l + i`` holds ``nr[i][l]`` in ``[15:0]`` for ``i < l``; ``16l + 15`` holds ``r2[l]`` in ``[15:0]``, ``zmin_l`` in ``[23:16]`` and ``zmax_l`` in ``[31:24]``
-    2      LLR data                     0 the permutation with ``perm[k]`` in ``[3k+2:3k]``, 1 ``sigma^2``, 2 ``1/sigma^2``; ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
+    1      tree data                    ``16l + i`` holds ``nr[i][l]`` in ``[15:0]`` for ``i < l``, and ``16l + 15`` holds ``r2[l]`` in ``[15:0]``, ``zmin_l`` in ``[23:16]`` and ``zmax_l`` in ``[31:24]``
+    2      LLR data                     0 the permutation with ``perm[k]`` in ``[3k+2:3k]``, 1 ``sigma^2``, 2 ``1/sigma^2``, and ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
     3      rotation data                0 to 15 the displacement ``d``, 16 to 31 ``recip_i``
     4      ``T^-1``                     ``4i + b`` holds ``Tinv[i][4b+m]`` in byte ``m``
     5      reduction status             0 holds ``swaps`` in ``[7:0]``, CAP in ``[8]``, OVERFLOW in ``[9]``, DEGENERATE in ``[10]``
