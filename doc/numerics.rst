@@ -296,4 +296,4 @@ A rescore job reads the entries ``(window base + n) mod 2048`` for its REs ``n``
 4. ``max0_i`` and ``max1_i`` are the largest ``G_ci`` over the valid candidates with bit ``i`` 0 or 1.
 5. With both present, ``LLR = sat(rnd(max0_i - max1_i, 22), 8)`` limited to ``[-127, 127]``. When no candidate has bit value 1, LLR is ``+127``, and when none has value 0, ``-127``.
 
-With every ``A`` zero, steps 1 to 5 give exactly the LLRs of the store job, clamps included, because ``max0 - max1`` is then ``(min1 - min0) SC``. The cut at ``2^40`` does not change a result: a candidate cut there scores below the best candidate by more than ``2^38``, far beyond the clamp. An entry that is not valid, carries the erasure mark, or was written with another layer count or modulation than the rescore job's descriptor gives LLR 0 for every bit and sets ``tuser[8]`` on the RE's beats. An entry with the error mark is rescored and also sets ``tuser[8]``. The rescored LLRs leave in NR layer order with the entry's permutation, packed as for a detect job of the descriptor's ``L`` and modulation. ``K`` comes from the entry.
+With every ``A`` zero, steps 1 to 5 give exactly the LLRs of the store job, clamps included, because ``max0 - max1`` is then ``(min1 - min0) SC``. The cut at ``2^40`` does not change a result, because a candidate cut there scores below the best candidate by more than ``2^38``, far beyond the clamp. An entry that is not valid, carries the erasure mark, or was written with another layer count or modulation than the rescore job's descriptor gives LLR 0 for every bit and sets ``tuser[8]`` on the RE's beats. An entry with the error mark is rescored and also sets ``tuser[8]``. The rescored LLRs leave in NR layer order with the entry's permutation, packed as for a detect job of the descriptor's ``L`` and modulation. ``K`` comes from the entry.
