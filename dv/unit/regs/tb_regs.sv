@@ -237,6 +237,591 @@ module tb_regs;
     advance[client] = 1'b0;
   endtask
 
+
+  // HANDSHAKE MONITOR
+  // Edges are numbered from the first posedge. Stimulus changes at negedges, so an input set after edge n is
+  // sampled at edge n + 1, and a value recorded for edge n is the one the design shows after it.
+  localparam int HISTORY = 64;
+
+  int          edge_count = 0;
+  int          aw_edge = -1;
+  int          w_edge = -1;
+  int          ar_edge = -1;
+  int          b_count = 0;
+  int          r_count = 0;
+  logic        irq_history[HISTORY];
+  logic        dp_reset_history[HISTORY];
+  int          dp_reset_run = 0;
+  int          dp_reset_last_run = 0;
+  longint      event_pulses[5] = '{0, 0, 0, 0, 0};  // re_in, re_out, matrix_in, job_done, lll_cap
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (awvalid && awready) aw_edge <= edge_count + 1;
+    if (wvalid && wready) w_edge <= edge_count + 1;
+    if (arvalid && arready) ar_edge <= edge_count + 1;
+    if (bvalid && bready) b_count <= b_count + 1;
+    if (rvalid && rready) r_count <= r_count + 1;
+    if (ctl.dp_reset) dp_reset_run <= dp_reset_run + 1;
+    else if (dp_reset_run != 0) begin
+      dp_reset_last_run <= dp_reset_run;
+      dp_reset_run <= 0;
+    end
+    if (rst_n) begin
+      event_pulses[0] <= event_pulses[0] + longint'(evt.re_in);
+      event_pulses[1] <= event_pulses[1] + longint'(evt.re_out);
+      event_pulses[2] <= event_pulses[2] + longint'(evt.matrix_in);
+      event_pulses[3] <= event_pulses[3] + longint'(evt.job_done);
+      event_pulses[4] <= event_pulses[4] + longint'(evt.lll_cap);
+    end
+  end
+
+  always @(negedge clk) begin
+    irq_history[edge_count%HISTORY] = irq;
+    dp_reset_history[edge_count%HISTORY] = ctl.dp_reset;
+  end
+
+  // TIMED ACCESSES
+  // A write is presented at the next negedge with bready high and returns once address and data are taken,
+  // with the edge that took the later of the two. Its response is left to wait_responses.
+  task automatic write_issue(input logic [11:0] addr, input logic [31:0] data, output int accepted);
+    bit address_taken = 0;
+    bit data_taken = 0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = addr;
+    wvalid = 1'b1;
+    wdata = data;
+    wstrb = 4'hF;
+    bready = 1'b1;
+    while (!(address_taken && data_taken)) begin
+      @(negedge clk);
+      if (awvalid && aw_edge == edge_count) begin
+        address_taken = 1;
+        awvalid = 1'b0;
+      end
+      if (wvalid && w_edge == edge_count) begin
+        data_taken = 1;
+        wvalid = 1'b0;
+      end
+    end
+    accepted = (aw_edge > w_edge) ? aw_edge : w_edge;
+  endtask
+
+  task automatic wait_responses(input int count);
+    int cycles = 0;
+    while (b_count < count) begin
+      @(negedge clk);
+      if (++cycles > 50) begin
+        $error("no write response within 50 cycles");
+        errors++;
+        break;
+      end
+    end
+    bready = 1'b0;
+  endtask
+
+  task automatic write_timed(input logic [11:0] addr, input logic [31:0] data, output int accepted);
+    int responses = b_count;
+    write_issue(addr, data, accepted);
+    wait_responses(responses + 1);
+  endtask
+
+  task automatic read_timed(input logic [11:0] addr, output int accepted, output logic [31:0] data);
+    int responses = r_count;
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr = addr;
+    rready = 1'b1;
+    do @(negedge clk); while (ar_edge != edge_count);
+    arvalid = 1'b0;
+    accepted = ar_edge;
+    while (r_count == responses) begin
+      if (rvalid) data = rdata;
+      @(negedge clk);
+    end
+    rready = 1'b0;
+  endtask
+
+  // ERROR EVENTS
+  task automatic drive_error_events(input logic [11:0] mask, input logic value);
+    if (mask[3]) evt.re_early_last = value;
+    if (mask[4]) evt.re_late_last = value;
+    if (mask[5]) evt.ch_early_last = value;
+    if (mask[6]) evt.ch_late_last = value;
+    if (mask[7]) evt.apr_early_last = value;
+    if (mask[8]) evt.apr_late_last = value;
+    if (mask[9]) evt.lll_cap = value;
+    if (mask[10]) evt.lll_overflow = value;
+    if (mask[11]) evt.lll_degenerate = value;
+  endtask
+
+  task automatic pulse_error_events(input logic [11:0] mask);
+    @(negedge clk);
+    drive_error_events(mask, 1'b1);
+    @(negedge clk);
+    drive_error_events(mask, 1'b0);
+  endtask
+
+  // A write presented at edge base + 4 and events sampled at edge base + 4 + offset, for offsets from -3 on.
+  task automatic write_with_events(input logic [11:0] addr, input logic [31:0] data, input logic [11:0] events,
+                                   input int offset, output int presented, output int accepted);
+    int event_edge;
+    @(negedge clk);
+    presented = edge_count + 4;
+    event_edge = presented + offset;
+    fork
+      begin
+        while (edge_count < presented - 2) @(negedge clk);
+        write_timed(addr, data, accepted);
+      end
+      begin
+        while (edge_count < event_edge - 1) @(negedge clk);
+        drive_error_events(events, 1'b1);
+        @(negedge clk);
+        drive_error_events(events, 1'b0);
+      end
+    join
+    repeat (4) @(negedge clk);
+  endtask
+
+  // First edge in [from, to] after which irq shows value, or -1
+  function automatic int irq_edge(input int from, input int to, input logic value);
+    for (int t = from; t <= to; t++) if (irq_history[t%HISTORY] === value) return t;
+    return -1;
+  endfunction
+
+  // A bit after edge e, set by an event at set_edge and cleared by a write at clear_edge. Set wins a tie.
+  function automatic logic bit_after(input int e, input logic start, input int set_edge, input int clear_edge);
+    bit set_done = set_edge <= e;
+    bit clear_done = clear_edge <= e;
+    if (set_done && clear_done) return set_edge >= clear_edge;
+    if (set_done) return 1'b1;
+    if (clear_done) return 1'b0;
+    return start;
+  endfunction
+
+  // irq after every edge from first to last against the ERROR bits A and B, each with its set and clear edge.
+  // irq follows the bits one edge later.
+  task automatic check_irq_history(input string what, input int first, input int last, input logic a_start,
+                                   input int a_set, input int a_clear, input logic a_enable, input logic b_start,
+                                   input int b_set, input int b_clear, input logic b_enable);
+    for (int t = first; t <= last; t++) begin
+      logic expected = (bit_after(t - 1, a_start, a_set, a_clear) & a_enable)
+          | (bit_after(t - 1, b_start, b_set, b_clear) & b_enable);
+      if (irq_history[t%HISTORY] !== expected) begin
+        $error("%s: irq %b after edge %0d, expected %b", what, irq_history[t%HISTORY], t, expected);
+        errors++;
+      end
+    end
+  endtask
+
+  // COUNTER ACCESS
+  localparam logic [11:0] COUNTER_ADDR[5] = '{TGL_CNT_RE_IN, TGL_CNT_RE_OUT, TGL_CNT_MATRIX, TGL_CNT_JOB_DONE,
+                                               TGL_CNT_LLL_CAP};
+  localparam string COUNTER_NAME[5] = '{"CNT_RE_IN", "CNT_RE_OUT", "CNT_MATRIX", "CNT_JOB_DONE", "CNT_LLL_CAP"};
+
+  task automatic drive_counter_events(input logic [4:0] mask, input logic value);
+    if (mask[0]) evt.re_in = value;
+    if (mask[1]) evt.re_out = value;
+    if (mask[2]) evt.matrix_in = value;
+    if (mask[3]) evt.job_done = value;
+    if (mask[4]) evt.lll_cap = value;
+  endtask
+
+  // A counter cannot be reached near its limit by events in a short run, so its register is forced to the
+  // value for one edge without an event and then released, and it counts on from there.
+  logic [31:0] preset_value;
+
+  task automatic preset_counter(input int index, input logic [31:0] value);
+    @(negedge clk);
+    preset_value = value;
+    case (index)
+      0: force dut.count_re_in = preset_value;
+      1: force dut.count_re_out = preset_value;
+      2: force dut.count_matrix = preset_value;
+      3: force dut.count_job_done = preset_value;
+      default: force dut.count_lll_cap = preset_value;
+    endcase
+    @(negedge clk);
+    case (index)
+      0: release dut.count_re_in;
+      1: release dut.count_re_out;
+      2: release dut.count_matrix;
+      3: release dut.count_job_done;
+      default: release dut.count_lll_cap;
+    endcase
+  endtask
+
+  task automatic read_counters(output logic [31:0] values[5]);
+    logic [1:0] resp;
+    foreach (values[i]) read(COUNTER_ADDR[i], values[i], resp);
+  endtask
+
+
+  // READ AND WRITE OF ONE REGISTER IN ONE CYCLE
+  // The read is moved until both are taken at the same edge, and it must return the value before the write.
+  task automatic read_write_together(input string what, input logic [11:0] addr, input logic [31:0] data,
+                                     input logic [31:0] old_value, input logic [31:0] new_value);
+    int read_delay = 0;
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int write_edge;
+      int read_edge;
+      logic [31:0] value;
+      @(negedge clk);
+      fork
+        write_timed(addr, data, write_edge);
+        begin
+          repeat (read_delay) @(negedge clk);
+          read_timed(addr, read_edge, value);
+        end
+      join
+      if (read_edge == write_edge) begin
+        check({what, ": read taken with the write"}, value, old_value);
+        read_expect({what, " after the write"}, addr, '1, new_value);
+        return;
+      end
+      if (read_edge > write_edge) begin
+        $error("%s: read taken at edge %0d after the write at %0d with no delay", what, read_edge, write_edge);
+        errors++;
+        return;
+      end
+      read_delay += write_edge - read_edge;
+      write_ok(addr, old_value);
+    end
+    $error("%s: no read was taken in the cycle of the write", what);
+    errors++;
+  endtask
+
+  task automatic same_cycle_accesses();
+    logic [31:0] count;
+    logic [1:0] resp;
+    write_ok(TGL_JOB_TAG, 32'h11);
+    read_write_together("JOB_TAG", TGL_JOB_TAG, 32'h22, 32'h11, 32'h22);
+    write_ok(TGL_JOB_WIN, 32'h123);
+    read_write_together("JOB_WIN", TGL_JOB_WIN, 32'h7FF, 32'h123, 32'h7FF);
+    write_ok(TGL_IRQ_EVT_EN, 32'h0);
+    read_write_together("IRQ_EVT_EN", TGL_IRQ_EVT_EN, 32'h1, 32'h0, 32'h1);
+    write_ok(TGL_IRQ_EVT_EN, 32'h0);
+    write_ok(TGL_CTX_ADDR, 32'h0000_0005);
+    read_write_together("CTX_ADDR", TGL_CTX_ADDR, 32'h0003_2107, 32'h0000_0005, 32'h0003_2107);
+    write_ok(TGL_ERROR, '1);
+    pulse_error_events(TGL_ERR_RE_LATE_LAST | TGL_ERR_CH_EARLY_LAST);
+    read_write_together("ERROR W1C", TGL_ERROR, TGL_ERR_CH_EARLY_LAST,
+                        TGL_ERR_RE_LATE_LAST | TGL_ERR_CH_EARLY_LAST, TGL_ERR_RE_LATE_LAST);
+    write_ok(TGL_ERROR, '1);
+    read(TGL_CNT_RE_IN, count, resp);
+    read_write_together("CNT_RE_IN written", TGL_CNT_RE_IN, 32'hFFFF_FFFF, count, count);
+  endtask
+
+  // SEVERAL COUNTERS AND ERROR BITS IN ONE CYCLE
+  task automatic changes_in_one_cycle();
+    logic [31:0] start_values[5];
+    logic [31:0] end_values[5];
+    logic [11:0] all_events = TGL_ERR_RE_EARLY_LAST | TGL_ERR_RE_LATE_LAST | TGL_ERR_CH_EARLY_LAST
+        | TGL_ERR_CH_LATE_LAST | TGL_ERR_APR_EARLY_LAST | TGL_ERR_APR_LATE_LAST | TGL_ERR_LLL_CAP
+        | TGL_ERR_LLL_OVERFLOW | TGL_ERR_LLL_DEGENERATE;
+    write_ok(TGL_ERROR, '1);
+    read_counters(start_values);
+    @(negedge clk);
+    drive_counter_events('1, 1'b1);
+    drive_error_events(all_events, 1'b1);
+    @(negedge clk);
+    drive_counter_events('1, 1'b0);
+    drive_error_events(all_events, 1'b0);
+    read_counters(end_values);
+    foreach (end_values[i]) check({COUNTER_NAME[i], " with every counter in one cycle"}, end_values[i], start_values[i] + 1);
+    read_expect("ERROR with every event bit in one cycle", TGL_ERROR, '1, 32'(all_events));
+    read_expect("EVENT with JOB_DONE", TGL_EVENT, '1, TGL_EVT_JOB_DONE);
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_EVENT, '1);
+  endtask
+
+  // COUNTERS WRAP AT 32 BITS
+  task automatic counter_wrap();
+    logic [31:0] others[5];
+    logic [31:0] values[5];
+    for (int index = 0; index < 5; index++) begin
+      read_counters(others);
+      preset_counter(index, 32'hFFFF_FFFE);
+      read_expect({COUNTER_NAME[index], " preset"}, COUNTER_ADDR[index], '1, 32'hFFFF_FFFE);
+      for (int step = 1; step <= 3; step++) begin
+        @(negedge clk);
+        drive_counter_events(5'(1 << index), 1'b1);
+        @(negedge clk);
+        drive_counter_events(5'(1 << index), 1'b0);
+        read_expect($sformatf("%s after %0d events from 0xFFFFFFFE", COUNTER_NAME[index], step), COUNTER_ADDR[index],
+                    '1, 32'hFFFF_FFFE + 32'(step));
+      end
+
+      // Two events on consecutive edges across the wrap
+      preset_counter(index, 32'hFFFF_FFFF);
+      @(negedge clk);
+      drive_counter_events(5'(1 << index), 1'b1);
+      repeat (2) @(negedge clk);
+      drive_counter_events(5'(1 << index), 1'b0);
+      read_expect({COUNTER_NAME[index], " after two events from 0xFFFFFFFF"}, COUNTER_ADDR[index], '1, 32'd1);
+
+      read_counters(values);
+      foreach (values[i])
+        if (i != index) check({COUNTER_NAME[i], " while ", COUNTER_NAME[index], " wraps"}, values[i], others[i]);
+    end
+    write_ok(TGL_ERROR, '1);
+  endtask
+
+  // WRITES TO COUNTERS WHILE THEY COUNT
+  // Every counter event is held high from before each write until after its response, so an event meets the
+  // write in every cycle the write can take effect in. Each counter must count every event and ignore the write.
+  task automatic counter_writes_while_counting();
+    logic [31:0] start_values[5];
+    logic [31:0] end_values[5];
+    longint pulses_before[5];
+    int accepted;
+    write_ok(TGL_ERROR, '1);
+    read_counters(start_values);
+    pulses_before = event_pulses;
+    for (int index = 0; index < 5; index++) begin
+      foreach (COUNTER_ADDR[i]) begin
+        @(negedge clk);
+        drive_counter_events('1, 1'b1);
+        repeat (2) @(negedge clk);
+        write_timed(COUNTER_ADDR[i], (index % 2 == 0) ? 32'h0 : 32'hFFFF_FFFF, accepted);
+        repeat (2) @(negedge clk);
+        drive_counter_events('1, 1'b0);
+      end
+    end
+    @(negedge clk);
+    read_counters(end_values);
+    foreach (end_values[i])
+      check({COUNTER_NAME[i], " counting through writes"}, end_values[i], start_values[i] + 32'(event_pulses[i] - pulses_before[i]));
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_EVENT, '1);
+  endtask
+
+  // ERROR CLEARED IN THE CYCLE AN EVENT SETS IT
+  // The edges at which a W1C write and an event change an ERROR bit are found from irq alone, which follows
+  // the bits one edge later. The event is then moved around the clearing edge. At the clearing edge itself
+  // the bit must stay set and irq must not drop.
+  int clear_delay;  // from the edge a write is presented to the edge irq falls
+  int set_delay;  // from the edge an event is sampled to the edge irq rises
+
+  task automatic calibrate_error_timing();
+    int presented;
+    int accepted;
+    int edge_seen;
+    int event_edge;
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_IRQ_ERR_EN, TGL_ERR_RE_EARLY_LAST);
+    @(negedge clk);
+    event_edge = edge_count + 1;
+    drive_error_events(TGL_ERR_RE_EARLY_LAST, 1'b1);
+    @(negedge clk);
+    drive_error_events(TGL_ERR_RE_EARLY_LAST, 1'b0);
+    repeat (8) @(negedge clk);
+    edge_seen = irq_edge(event_edge, event_edge + 8, 1'b1);
+    set_delay = edge_seen - event_edge;
+    write_with_events(TGL_ERROR, TGL_ERR_RE_EARLY_LAST, '0, 0, presented, accepted);
+    repeat (4) @(negedge clk);
+    edge_seen = irq_edge(presented, presented + 12, 1'b0);
+    clear_delay = edge_seen - presented;
+    $display("W1C timing: irq rises %0d edges after an event, falls %0d edges after a write is presented (taken %0d)",
+             set_delay, clear_delay, accepted - presented);
+    if (edge_seen < 0 || set_delay < 1 || clear_delay < 1) begin
+      $error("irq did not follow the event and the clearing write");
+      errors++;
+    end
+  endtask
+
+  // One trial: bit A set and enabled, a write clears A, and an event on B (which may be A) lands offset edges
+  // after the clearing edge.
+  task automatic clear_against_event(input string what, input logic [11:0] a, input logic [11:0] b,
+                                     input logic b_enable, input int offset);
+    int presented;
+    int accepted;
+    int clear_edge;
+    int set_edge;
+    logic [31:0] expected;
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_IRQ_ERR_EN, 32'(a) | (b_enable ? 32'(b) : 32'd0));
+    pulse_error_events(a);
+    repeat (3) @(negedge clk);
+    check({what, ": irq before the clear"}, 32'(irq), 32'd1);
+    write_with_events(TGL_ERROR, 32'(a), b, clear_delay - set_delay + offset, presented, accepted);
+    repeat (4) @(negedge clk);
+    clear_edge = presented + clear_delay - 1;
+    set_edge = clear_edge + offset;
+    if (a == b) begin
+      check_irq_history(what, presented, clear_edge + offset + 4, 1'b1, set_edge, clear_edge, 1'b1, 1'b0,
+                        1 << 30, 1 << 30, 1'b0);
+      expected = (offset >= 0) ? 32'(a) : 32'd0;
+    end else begin
+      check_irq_history(what, presented, clear_edge + offset + 4, 1'b1, 1 << 30, clear_edge, 1'b1, 1'b0, set_edge,
+                        1 << 30, b_enable);
+      expected = 32'(b);
+    end
+    read_expect({what, ": ERROR"}, TGL_ERROR, '1, expected);
+  endtask
+
+  task automatic clear_against_set();
+    calibrate_error_timing();
+    for (int offset = -2; offset <= 2; offset++) begin
+      clear_against_event($sformatf("RE_EARLY_LAST cleared, its event %0d edges off", offset), TGL_ERR_RE_EARLY_LAST,
+                          TGL_ERR_RE_EARLY_LAST, 1'b1, offset);
+      clear_against_event($sformatf("RE_EARLY_LAST cleared, enabled CH_LATE_LAST %0d edges off", offset),
+                          TGL_ERR_RE_EARLY_LAST, TGL_ERR_CH_LATE_LAST, 1'b1, offset);
+    end
+    clear_against_event("RE_EARLY_LAST cleared, masked CH_LATE_LAST at the same edge", TGL_ERR_RE_EARLY_LAST,
+                        TGL_ERR_CH_LATE_LAST, 1'b0, 0);
+    clear_against_event("LLL_DEGENERATE cleared at its own event", TGL_ERR_LLL_DEGENERATE, TGL_ERR_LLL_DEGENERATE,
+                        1'b1, 0);
+    write_ok(TGL_ERROR, '1);
+  endtask
+
+
+  // CTRL IN EVERY PHASE
+  // SOFT_RESET acts only while running and RESTART only while flushing, and a push is rejected in every phase
+  // of a soft reset. Counter and ERROR events held across the SOFT_RESET write are all kept.
+  task automatic expect_phase(input string what, input logic [31:0] phase, input logic drain_req,
+                              input logic dp_reset);
+    read_expect({what, ": STATUS phase"}, TGL_STATUS, TGL_STATUS_PHASE_MASK, phase);
+    check({what, ": drain request"}, 32'(ctl.drain_req), 32'(drain_req));
+    check({what, ": datapath reset"}, 32'(ctl.dp_reset), 32'(dp_reset));
+  endtask
+
+  task automatic wait_datapath_reset_end();
+    int cycles = 0;
+    while (ctl.dp_reset || dp_reset_run != 0) begin
+      @(negedge clk);
+      if (++cycles > 100) begin
+        $error("datapath reset still asserted after 100 cycles");
+        errors++;
+        return;
+      end
+    end
+    check("datapath reset cycles", 32'(dp_reset_last_run), 32'(SOFT_RESET_CYCLES));
+  endtask
+
+  task automatic ctrl_in_every_phase();
+    logic [31:0] start_values[5];
+    logic [31:0] end_values[5];
+    longint pulses_before[5];
+    logic [31:0] last_job;
+    logic [1:0] resp;
+    int accepted[3];
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_JOB_PRB, 32'd1 << TGL_JOB_PRB_COUNT_SHIFT);
+    write_ok(TGL_JOB_CFG, valid_cfg(0));
+    write_ok(TGL_JOB_PUSH, 32'd1);
+    read(TGL_JOB_LAST, last_job, resp);
+    read_expect("one job queued", TGL_STATUS, TGL_STATUS_COUNT_MASK, 32'd1 << TGL_STATUS_COUNT_SHIFT);
+
+    // RESTART WHILE RUNNING
+    write_ok(TGL_CTRL, TGL_CTRL_RESTART);
+    expect_phase("RESTART while running", TGL_PHASE_RUN, 1'b0, 1'b0);
+    read_expect("job kept by RESTART while running", TGL_STATUS, TGL_STATUS_COUNT_MASK,
+                32'd1 << TGL_STATUS_COUNT_SHIFT);
+
+    // SOFT RESET AMID EVENTS
+    read_counters(start_values);
+    pulses_before = event_pulses;
+    @(negedge clk);
+    drive_counter_events('1, 1'b1);
+    drive_error_events(TGL_ERR_RE_LATE_LAST, 1'b1);
+    repeat (2) @(negedge clk);
+    write_timed(TGL_CTRL, TGL_CTRL_SOFT_RESET, accepted[0]);
+    repeat (2) @(negedge clk);
+    drive_counter_events('1, 1'b0);
+    drive_error_events(TGL_ERR_RE_LATE_LAST, 1'b0);
+    read_counters(end_values);
+    foreach (end_values[i])
+      check({COUNTER_NAME[i], " counting through the SOFT_RESET write"}, end_values[i],
+            start_values[i] + 32'(event_pulses[i] - pulses_before[i]));
+    read_expect("ERROR events through the SOFT_RESET write", TGL_ERROR, '1,
+                TGL_ERR_RE_LATE_LAST | TGL_ERR_LLL_CAP);
+    write_ok(TGL_ERROR, '1);
+
+    // DRAINING
+    expect_phase("SOFT_RESET", TGL_PHASE_DRAIN, 1'b1, 1'b0);
+    write_ok(TGL_JOB_PUSH, 32'd1);
+    read_expect("push while draining", TGL_ERROR, '1, TGL_ERR_PUSH_BLOCKED);
+    read_expect("table after a push while draining", TGL_STATUS, TGL_STATUS_COUNT_MASK,
+                32'd1 << TGL_STATUS_COUNT_SHIFT);
+    read_expect("JOB_LAST after a push while draining", TGL_JOB_LAST, '1, last_job);
+    write_ok(TGL_ERROR, '1);
+    write_ok(TGL_CTRL, TGL_CTRL_RESTART);
+    expect_phase("RESTART while draining", TGL_PHASE_DRAIN, 1'b1, 1'b0);
+    write_ok(TGL_CTRL, TGL_CTRL_SOFT_RESET);
+    expect_phase("SOFT_RESET while draining", TGL_PHASE_DRAIN, 1'b1, 1'b0);
+    write_ok(TGL_CTRL, TGL_CTRL_SOFT_RESET | TGL_CTRL_RESTART);
+    expect_phase("both bits while draining", TGL_PHASE_DRAIN, 1'b1, 1'b0);
+
+    // DATAPATH RESET
+    // Three writes land inside the 16 cycles, each taken in a cycle that follows an edge with the reset high.
+    @(negedge clk);
+    ctl.drain_done = 1'b1;
+    @(negedge clk);
+    ctl.drain_done = 1'b0;
+    write_timed(TGL_CTRL, TGL_CTRL_SOFT_RESET, accepted[0]);
+    write_timed(TGL_JOB_PUSH, 32'd1, accepted[1]);
+    write_timed(TGL_CTRL, TGL_CTRL_RESTART, accepted[2]);
+    foreach (accepted[i])
+      check($sformatf("write %0d taken during the datapath reset", i), 32'(dp_reset_history[(accepted[i]-1)%HISTORY]),
+            32'd1);
+    wait_datapath_reset_end();
+    read_expect("push during the datapath reset", TGL_ERROR, '1, TGL_ERR_PUSH_BLOCKED);
+    write_ok(TGL_ERROR, '1);
+    expect_phase("after the datapath reset", TGL_PHASE_FLUSH, 1'b0, 1'b0);
+    read_expect("table after the datapath reset", TGL_STATUS, TGL_STATUS_EMPTY | TGL_STATUS_COUNT_MASK,
+                TGL_STATUS_EMPTY);
+    read_expect("JOB_LAST kept by the soft reset", TGL_JOB_LAST, '1, last_job);
+
+    // FLUSHING
+    write_ok(TGL_CTRL, TGL_CTRL_SOFT_RESET);
+    expect_phase("SOFT_RESET while flushing", TGL_PHASE_FLUSH, 1'b0, 1'b0);
+    write_ok(TGL_CTRL, TGL_CTRL_SOFT_RESET | TGL_CTRL_RESTART);
+    expect_phase("both bits while flushing", TGL_PHASE_RUN, 1'b0, 1'b0);
+    read_expect("table after the restart", TGL_STATUS, TGL_STATUS_EMPTY | TGL_STATUS_COUNT_MASK, TGL_STATUS_EMPTY);
+
+    // BOTH BITS WHILE RUNNING
+    write_ok(TGL_CTRL, TGL_CTRL_SOFT_RESET | TGL_CTRL_RESTART);
+    expect_phase("both bits while running", TGL_PHASE_DRAIN, 1'b1, 1'b0);
+    @(negedge clk);
+    ctl.drain_done = 1'b1;
+    @(negedge clk);
+    ctl.drain_done = 1'b0;
+    wait_datapath_reset_end();
+    expect_phase("second soft reset", TGL_PHASE_FLUSH, 1'b0, 1'b0);
+    write_ok(TGL_CTRL, TGL_CTRL_RESTART);
+    expect_phase("second restart", TGL_PHASE_RUN, 1'b0, 1'b0);
+    read_expect("ERROR after both soft resets", TGL_ERROR, '1, 32'd0);
+  endtask
+
+  // RST_N CLEARS THE COUNTERS
+  task automatic hard_reset_clears();
+    logic [31:0] values[5];
+    preset_counter(0, 32'hFFFF_FFFF);
+    @(negedge clk);
+    drive_counter_events('1, 1'b1);
+    drive_error_events(TGL_ERR_CH_EARLY_LAST, 1'b1);
+    @(negedge clk);
+    drive_counter_events('1, 1'b0);
+    drive_error_events(TGL_ERR_CH_EARLY_LAST, 1'b0);
+    write_ok(TGL_IRQ_ERR_EN, '1);
+    read_expect("ERROR before rst_n", TGL_ERROR, '1, TGL_ERR_CH_EARLY_LAST | TGL_ERR_LLL_CAP);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    read_counters(values);
+    foreach (values[i]) check({COUNTER_NAME[i], " after rst_n"}, values[i], 32'd0);
+    read_expect("ERROR after rst_n", TGL_ERROR, '1, 32'd0);
+    read_expect("EVENT after rst_n", TGL_EVENT, '1, 32'd0);
+    read_expect("IRQ_ERR_EN after rst_n", TGL_IRQ_ERR_EN, '1, 32'd0);
+    read_expect("STATUS after rst_n", TGL_STATUS, '1, TGL_STATUS_EMPTY);
+    read_expect("JOB_LAST after rst_n", TGL_JOB_LAST, '1, 32'd0);
+    check("irq after rst_n", 32'(irq), 32'd0);
+  endtask
+
   initial begin
     logic [31:0] data;
     logic [1:0] resp;
@@ -390,6 +975,16 @@ module tb_regs;
     take(1, 8'(DEPTH - 1), 0);
     take(2, 8'(DEPTH - 1), 0);
     wait_code(WAIT_S_CH, 1, WAIT_CTX, 1, 1'b0, TGL_WAIT_S_CH, "next job after the oldest left");
+
+    // CONCURRENT REQUESTS
+    write_ok(TGL_ERROR, '1);
+    same_cycle_accesses();
+    changes_in_one_cycle();
+    counter_wrap();
+    counter_writes_while_counting();
+    clear_against_set();
+    ctrl_in_every_phase();
+    hard_reset_clears();
 
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
