@@ -401,6 +401,25 @@ def check_window_wrap(case, m_llr, summary):
     assert all(line[5][0] == "0" for line in m_llr)
 
 
+def test_apr_hold_in_res(tmp_path):
+    store = {"tag": 1, "prb_count": 1, "layers": 2, "ports": 2, "modulation": "QPSK", "k": 2, "pass": 1,
+             "window_base": 0}
+    rescore = dict(store, tag=2)
+    rescore["pass"] = 2
+    later = {"tag": 3, "first_prb": 4, "prb_count": 2, "layers": 1, "ports": 1, "bank": 1}
+    case = {"name": "hold", "seed": 1, "jobs": [store, dict(rescore, apr_hold_res=24), later]}
+    run_case(case, tmp_path)
+    jobs = [line for line in read(tmp_path / "decoder.txt") if line[0] == "job"]
+    assert [int(line[4]) for line in jobs] == [24 + 2 * 24 - 1]
+    case["jobs"][1]["apr_hold_res"] = 25
+    with pytest.raises(ValueError):
+        run_case(case, tmp_path)
+    case["jobs"][1]["apr_hold_until"] = 3
+    case["jobs"][1]["apr_hold_res"] = 4
+    with pytest.raises(ValueError):
+        run_case(case, tmp_path)
+
+
 def test_rescore_after_a_cut_is_refused(tmp_path):
     store = {"tag": 1, "prb_count": 1, "layers": 2, "ports": 2, "modulation": "QPSK", "k": 2, "pass": 1,
              "window_base": 0}

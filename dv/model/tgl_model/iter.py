@@ -309,16 +309,28 @@ class DecoderPlan:
     def add_beat(self, phase, last, keep, data):
         self.beats.append("{} 0 {} {:08x} {:064x}".format(phase, int(bool(last)), keep, data))
 
-    def lines(self):
+    def lines(self, phase_beats=None):
+        """phase_beats gives the s_re beats of each phase, which bound a hold counted in REs."""
         out = ["delay {}".format(self.delay), "gap_percent {}".format(self.gap_percent)]
         for job in self.jobs:
             hold = -1
+            if job["hold_tag"] is not None and job.get("hold_res") is not None:
+                raise ValueError("rescore job {} sets both apr_hold_until and apr_hold_res".format(job["tag"]))
             if job["hold_tag"] is not None:
                 key = (job["phase"], job["hold_tag"])
                 if key not in self.re_starts:
                     raise ValueError("apr_hold_until names tag {} that has no later job in its phase".format(
                         job["hold_tag"]))
                 hold = self.re_starts[key]
+            elif job.get("hold_res") is not None:
+                # The decoder releases once s_re has taken more beats than the hold, so the last RE counted
+                # is whole. Every RE is two beats on s_re.
+                start = self.re_starts[(job["phase"], job["tag"])]
+                hold = start + 2 * job["hold_res"] - 1
+                available = (phase_beats or {}).get(job["phase"], 0) - start
+                if job["hold_res"] < 1 or 2 * job["hold_res"] > available:
+                    raise ValueError("rescore job {} holds for {} REs, and the later jobs of its phase send {}".format(
+                        job["tag"], job["hold_res"], available // 2))
             out.append("job {} {} {} {} {} {}".format(job["phase"], job["tag"], job["wait_tag"], hold, job["beats"],
                                                       job["res"]))
         return out
@@ -399,7 +411,7 @@ def rescore_job(rng, job, phase, window, plan):
         writers = [writer for writer in window.writers(job["window_base"], res) if writer and writer[0] == phase]
         wait_tag = max(writers, key=lambda writer: writer[2])[1] if writers else -1
     plan.jobs.append({"phase": phase, "tag": job["tag"], "wait_tag": wait_tag, "hold_tag": job.get("apr_hold_until"),
-                      "beats": count, "res": res})
+                      "hold_res": job.get("apr_hold_res"), "beats": count, "res": res})
 
     # RESCORING
     soft, erased, marked = rescore(entries, received, layers, modulation)

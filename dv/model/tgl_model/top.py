@@ -33,7 +33,8 @@ BEAT_BYTES = 32
 
 JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
-            "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing", "matrix"}
+            "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "apr_hold_res", "s_apr_framing",
+            "matrix"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
              "decoder", "reach", "count_re_in"}
 PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
@@ -451,9 +452,13 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     if case.get("reach"):
         summary["reach"] = check_reach(case["reach"], summary["jobs"], lr)
 
+    phase_beats = {}
+    for line in s_re.lines:
+        beat_phase = int(line.split(None, 1)[0])
+        phase_beats[beat_phase] = phase_beats.get(beat_phase, 0) + 1
     sink = case.get("sink", {})
     files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
-             "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(),
+             "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(phase_beats),
              "settings.txt": ["ready_percent {}".format(sink.get("ready_percent", 100)),
                               "seed {}".format(sink.get("seed", 1)),
                               "measure {}".format(case.get("measure", "none"))]}
