@@ -152,7 +152,7 @@ The specification of lattice reduction, the bounds, the real-form contexts, the 
      - Output leaves in job order and only 64 detected REs can wait behind a rescore job. If the a priori LLRs of a rescore job wait for more REs of later jobs, or for their output, nothing moves.
      - serious
      - Host rule in the interface specification: a rescore job's a priori LLRs must not wait for more than the first 64 REs of later jobs, or for any of their output. A store job held by the window interlock takes no s_re beats.
-     - ``iter_dr8`` and ``iter_apr_held_credits`` on the full and nolr builds wait within the rule and complete, checked bit-exact. In ``iter_apr_held_credits`` the decoder model holds a rescore job's a priori LLRs until s_re has taken the 60 REs of the detect job behind it and the first beat of the next, then decodes for 400 cycles, and the test requires s_re to be stalled with every credit taken when the decoding time ends. A host that breaks the rule hangs by design, which no test runs.
+     - ``iter_dr8``, ``iter_apr_held_credits`` and ``iter_apr_held_limit`` on the full and nolr builds wait within the rule and complete, checked bit-exact. ``iter_apr_held_limit`` holds the a priori LLRs until s_re has taken exactly 64 REs of the jobs pushed after the rescore job, the limit of the rule. In ``iter_apr_held_credits`` the decoder model holds a rescore job's a priori LLRs until s_re has taken the 60 REs of the detect job behind it and the first beat of the next, then decodes for 400 cycles, and the test requires s_re to be stalled with every credit taken when the decoding time ends. A host that breaks the rule hangs by design, which no test runs.
    * - RV5
      - A store job whose matrix had a framing error outputs its REs with the error flag, but its window entries carried no error, so the rescore output them clean.
      - serious

@@ -53,12 +53,47 @@ unit_rotllr      rotation and LLR units against the model on random contexts and
                  unit with and without reduction and store (random unimodular T)
 unit_regs        the register file through the offsets and fields of ``sw/tgl_regs.h``,
                  validation, a full 512-entry table, clients, soft reset phases, readback,
-                 the wait code of the oldest job against the seqs the sides report
+                 the wait code of the oldest job against the seqs the sides report, and the
+                 concurrent requests listed below
 unit_ram         every macro shape of the RAM wrapper against a reference array
 model            the model's own tests, including an independent loop implementation
 accuracy         bit-true against double precision at BER 1e-3 (quick mode), with reduction
 rescore_ber      BER after rescoring falls as the a priori reliability rises (quick mode)
 ===============  ===========================================================================
+
+The register unit test also checks the rules of the interface note where two requests meet on one
+register:
+
+* a read and a write of one register taken at the same edge (JOB_TAG, JOB_WIN, IRQ_EVT_EN, CTX_ADDR,
+  ERROR and CNT_RE_IN), where the read must return the value before the write;
+* all five counter events and all nine event bits of ERROR in one cycle, each taking effect;
+* every counter at its 32-bit limit, wrapping to 0 and on to 1 (and once with events on consecutive
+  edges), with the other counters unchanged. Events cannot bring a counter near 2^32 in a short run, so
+  the test forces the counter register to the start value for one edge and then releases it;
+* writes to every counter, and the SOFT_RESET write, with every counter event held high from two
+  cycles before the write until two cycles after its response, so that every event counts and the
+  write changes nothing;
+* an ERROR bit cleared by the host while an event sets the same bit or another one, with the event
+  placed from two edges before to two edges after the clearing edge. The test first measures, from
+  ``irq`` alone, the edge at which a clearing write and an event change the bit (``irq`` follows the
+  bits one edge later), then checks ``irq`` after every edge of each trial and the final ERROR value.
+  At the clearing edge the bit must stay set and ``irq`` must not drop, and a masked bit set in that
+  cycle must leave ``irq`` falling;
+* CTRL in every phase: RESTART while running, draining and in the datapath reset, SOFT_RESET while
+  draining, in the datapath reset and while flushing, and both bits in one write while running (a soft
+  reset starts) and while flushing (the block restarts). A push in draining and in the datapath reset
+  is rejected with PUSH_BLOCKED and leaves the table and ``JOB_LAST`` unchanged, the datapath reset
+  lasts exactly 16 cycles with writes landing in it, and ``JOB_LAST`` is kept by the soft reset;
+* ``rst_n`` for two cycles with a counter at its limit and ERROR set, after which every counter,
+  ERROR, EVENT, IRQ_ERR_EN, STATUS and ``JOB_LAST`` read their reset values.
+
+Each of these checks was run against a fault planted in a copy of ``rtl/`` outside the repository,
+and ``unit_regs`` failed on every one: a counter that saturates at its limit, a clear that wins over a
+set in the same cycle, a read that returns the data of a write presented with it, a counter that
+loses its event when another counter counts in the same cycle, RESTART acting while draining,
+SOFT_RESET acting while flushing, and a SOFT_RESET write that restarts the datapath reset count.
+In the same way, ``top_full_iter_apr_held_limit`` stopped at the cycle watchdog with the RE credits of
+the package lowered from 64 to 32 (the credits must be a power of two).
 
 Top-level tests
 ---------------
@@ -146,6 +181,10 @@ iter_apr_held_credits                  a rescore job whose a priori LLRs are hel
                                        REs of the detect job behind it and the first beat of the next, and
                                        then decoded for 400 cycles, with s_re required to be stalled with
                                        every credit taken when the decoding time ends
+iter_apr_held_limit                    a rescore job whose a priori LLRs are held until s_re has taken exactly 64
+                                       REs of the four detect jobs pushed after it (1, 2, 4 and 8 layers,
+                                       one-beat and two-beat output REs), the limit of the host rule, and
+                                       then sent at once (the ``apr_hold_res`` key of a rescore job)
 iter_hard_reset_store                  rst_n in the middle of a store job and then of a rescore job
 iter_soft_reset_store                  soft reset in the middle of a store and of a rescore with every
                                        input stalled
@@ -223,7 +262,8 @@ Context values: QR, T, T^-1, bounds      all           every test through its LL
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
                                                        iter_rate (held to 4 cycles per RE)
 Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (24 REs of
-                                                       later jobs and a beat), iter_apr_held_credits (60 REs and a
+                                                       later jobs and a beat), iter_apr_held_limit (exactly 64
+                                                       REs), iter_apr_held_credits (60 REs and a
                                                        beat, then every credit), iter_push_on_pop
 Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
 Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
@@ -271,11 +311,13 @@ Context readback                         all           ctx_readback, ctx_readbac
 These are not checked at the top level:
 
 * the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
-* counters wrapping past 2^32;
+* counters wrapping past 2^32, which ``unit_regs`` checks with the counter register forced near its limit;
 * CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
-* an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
+* an ERROR event in the cycle of the write that clears it, which ``unit_regs`` checks, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
+* a push rejected in the cycle of an ERROR clear. The register file takes one write at a time. In a trial of ``unit_regs`` at 56e61b3 that was not kept, a clear presented before the push's response was taken two edges after the push, and both the rejection and the clear changed ERROR one edge after their write was taken, so the two cannot meet at the ports;
+* a push into a full table in the cycle a job leaves it, and an EVENT bit set in the cycle of the write that clears it, because the interface note gives no outcome for either;
+* how many REs of later jobs s_re takes beyond 64 while a rescore job waits, because the interface note bounds only the detected REs. In probes of the full build at 56e61b3, a hold until 65 REs ended and holds until 68 and 72 REs stalled;
 * that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
-* a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
 Context readback
