@@ -173,6 +173,8 @@ Concurrent requests
 
 * The write and read channels of AXI4-Lite are served independently. When a read and a write of the same register are accepted in the same cycle, the read returns the value before the write.
 * A push and an ERROR clear in the same cycle are independent. A push that is rejected sets its ERROR bit even when the same cycle clears it.
+* A job that leaves a full table frees its slot in the next cycle, so a push in the same cycle is rejected with ``ERROR.TABLE_FULL``.
+* A JOB_DONE event in the same cycle as the write that clears ``EVENT.JOB_DONE`` leaves the bit set, as for ERROR.
 * A context is released and claimed in separate cycles. A matrix that finds its context owned by a job that is being released this cycle claims it in a later cycle.
 * When several counters or ERROR bits change in one cycle, all changes take effect.
 * s_ch and s_re are independent. The order in which matrices and REs of different jobs arrive across the two streams is free, within the rules for the host above.
