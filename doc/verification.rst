@@ -78,7 +78,8 @@ register:
   ``irq`` alone, the edge at which a clearing write and an event change the bit (``irq`` follows the
   bits one edge later), then checks ``irq`` after every edge of each trial and the final ERROR value.
   At the clearing edge the bit must stay set and ``irq`` must not drop, and a masked bit set in that
-  cycle must leave ``irq`` falling;
+  cycle must leave ``irq`` falling. ``EVENT.JOB_DONE`` takes the same sweep, read back after each trial,
+  with the edges measured for ERROR;
 * CTRL in every phase: RESTART while running, draining and in the datapath reset, SOFT_RESET while
   draining, in the datapath reset and while flushing, and both bits in one write while running (a soft
   reset starts) and while flushing (the block restarts). A push in draining and in the datapath reset
@@ -317,7 +318,7 @@ These are not checked at the top level:
 * CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, which ``unit_regs`` checks, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * a push rejected in the cycle of an ERROR clear. The register file takes one write at a time. In a trial of ``unit_regs`` at 56e61b3 that was not kept, a clear presented before the push's response was taken two edges after the push, and both the rejection and the clear changed ERROR one edge after their write was taken, so the two cannot meet at the ports;
-* a push into a full table in the cycle a job leaves it, and an EVENT bit set in the cycle of the write that clears it, because the interface note gives no outcome for either;
+* a push into a full table in the cycle a job leaves it, whose outcome the interface note gives, because no test aims at that cycle;
 * how many REs of later jobs s_re takes beyond 64 while a rescore job waits, because the interface note bounds only the detected REs. In probes of the full build at 56e61b3, a hold until 65 REs ended and holds until 68 and 72 REs stalled;
 * that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.

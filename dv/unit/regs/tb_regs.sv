@@ -675,6 +675,39 @@ module tb_regs;
     clear_against_event("LLL_DEGENERATE cleared at its own event", TGL_ERR_LLL_DEGENERATE, TGL_ERR_LLL_DEGENERATE,
                         1'b1, 0);
     write_ok(TGL_ERROR, '1);
+    for (int offset = -2; offset <= 2; offset++) job_done_against_clear(offset);
+  endtask
+
+  // EVENT.JOB_DONE takes the same rule as ERROR, and its set and clear edges are taken from the ERROR calibration.
+  task automatic job_done_against_clear(input int offset);
+    int presented;
+    int accepted;
+    int event_edge;
+    write_ok(TGL_EVENT, '1);
+    @(negedge clk);
+    evt.job_done = 1'b1;
+    @(negedge clk);
+    evt.job_done = 1'b0;
+    repeat (3) @(negedge clk);
+    read_expect("JOB_DONE before the clear", TGL_EVENT, '1, TGL_EVT_JOB_DONE);
+    @(negedge clk);
+    presented = edge_count + 4;
+    event_edge = presented + clear_delay - set_delay + offset;
+    fork
+      begin
+        while (edge_count < presented - 2) @(negedge clk);
+        write_timed(TGL_EVENT, TGL_EVT_JOB_DONE, accepted);
+      end
+      begin
+        while (edge_count < event_edge - 1) @(negedge clk);
+        evt.job_done = 1'b1;
+        @(negedge clk);
+        evt.job_done = 1'b0;
+      end
+    join
+    repeat (8) @(negedge clk);
+    read_expect($sformatf("JOB_DONE cleared, its event %0d edges off", offset), TGL_EVENT, '1,
+                (offset >= 0) ? TGL_EVT_JOB_DONE : 32'd0);
   endtask
 
 
