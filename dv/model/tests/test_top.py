@@ -154,3 +154,25 @@ def test_cut_phase_leaves_reduction_flags_unchecked(tmp_path):
     run_case({"name": "cut", "seed": 9, "phases": phases}, tmp_path, True, True)
     lines = host_lines(tmp_path)
     assert "R 010 00000000 fffffdff" in lines and "W 010 00000200" in lines
+
+
+def counter_reads(lines, address):
+    return [int(line.split()[2], 16) for line in lines if line.startswith("R {} ".format(address))]
+
+
+@pytest.mark.parametrize("iter_en", [True, False])
+def test_erased_res_count_as_admitted(tmp_path, iter_en):
+    store = job(tag=7, bank=1, window_base=300, s_re_framing={"kind": "early", "res": 20}, **{"pass": 1})
+    rescore = job(tag=8, window_base=300, apriori={"kind": "weak", "magnitude": 10},
+                  s_apr_framing={"kind": "early", "res": 9}, **{"pass": 2})
+    phases = [{"jobs": [job(s_re_framing={"kind": "early", "res": 10, "split": True})]},
+              {"jobs": [job(tag=6, bank=1, s_re_framing={"kind": "late", "extra": 3})]},
+              {"jobs": [store, rescore]}]
+    run_case({"name": "erased", "seed": 5, "count_re_in": True, "phases": phases}, tmp_path, True, iter_en)
+    lines = host_lines(tmp_path)
+    if iter_en:
+        assert counter_reads(lines, "040") == [24, 48, 72]
+        assert counter_reads(lines, "044") == [24, 48, 96]
+    else:
+        assert counter_reads(lines, "040") == [24, 48, 48]
+        assert counter_reads(lines, "044") == [24, 48, 48]

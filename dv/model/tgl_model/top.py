@@ -328,10 +328,6 @@ def run_case(case, out_dir, lr=True, iter_en=True):
 
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
     check_phases(phases)
-    # The interface note does not say whether an erased RE counts as admitted, so a case that reads CNT_RE_IN
-    # has no s_re framing error. A rescore job admits no RE to detection.
-    if case.get("count_re_in") and any(job.get("s_re_framing") for phase in phases for job in phase["jobs"]):
-        raise ValueError("a case that reads CNT_RE_IN has no s_re framing error")
     totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0,
               "res_in": 0}
     counters_known = True
@@ -394,6 +390,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                 counters_known = False
             else:
                 totals["res_out"] += result["res"]
+                # CNT_RE_IN takes the erasures of an early TLAST and none of the beats a late one drops, so a
+                # detect or store job adds its full RE count. A rescore job admits no RE to detection.
                 if job["pass"] != 2:
                     totals["res_in"] += result["res"]
                 totals["jobs_done"] += 1
