@@ -45,9 +45,9 @@ TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure
 TB_REVIEW_TESTS := bank_reuse packing_gaps re_early_last_split re_late_last ch_late_last
 
 # EVERY BUILD
-# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN and a reset of two cycles in mid-traffic
-# (irq_errors is written in the testbench around its own case).
-TB_EVERY_BUILD_TESTS := status_waits counters hard_reset_short irq_errors
+# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN with and without s_re framing errors and a
+# reset of two cycles in mid-traffic (irq_errors is written in the testbench around its own case).
+TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short irq_errors
 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
