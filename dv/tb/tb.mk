@@ -40,8 +40,10 @@ TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_laye
 TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure layers_modulations llr_bias
 
 # REVIEW FINDINGS
-# The tests of the serious findings of doc/design_review.rst run on every build, because framing, context
-# ownership and output packing are the same in all of them.
+# The tests of the serious findings DR1, DR3 and DR5 of doc/design_review.rst (bank reuse, packing with gaps,
+# s_re and s_ch framing) that the smoke set lacks. The two reduced builds take them, because framing, context
+# ownership and output packing are the same in every build. The review's other tests that run on every build
+# are in the smoke set and the lists of those builds.
 TB_REVIEW_TESTS := bank_reuse packing_gaps re_early_last_split re_late_last ch_late_last
 
 # EVERY BUILD
