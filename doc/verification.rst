@@ -60,6 +60,8 @@ accuracy         bit-true against double precision at BER 1e-3 (quick mode), wit
 rescore_ber      BER after rescoring falls as the a priori reliability rises (quick mode)
 ===============  ===========================================================================
 
+``make model-full`` runs the model's long set outside CI. Besides thousands of reduction channels and sweeps at cap 255, it runs every case that needs no iterative pass in a model configuration with neither the reduction nor the iterative pass. That configuration only exercises the model's own paths and is not a shipped build.
+
 Top-level tests
 ---------------
 
@@ -172,6 +174,9 @@ status_waits                           the wait code of STATUS with s_ch, s_re a
                                        while a context is prepared, and CNT_RE_IN
 counters                               CNT_RE_IN over detect, store and rescore jobs, and a rescore job whose
                                        ports and K differ from those of its store job
+counters_framing                       CNT_RE_IN and CNT_RE_OUT after each phase, over early TLAST on s_re
+                                       (missing REs, a lone first beat), late TLAST, a store job cut short
+                                       and its rescore with an early TLAST on s_apr
 hard_reset_short                       rst_n low for two cycles in mid-traffic, with the next job's beats and
                                        a register access presented through it
 irq_errors                             one framing, reduction or s_apr error per phase, irq checked at every
@@ -179,7 +184,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -233,8 +238,8 @@ Store and rescore pushes rejected        noiter        regs, counters, irq_error
 Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy, iter_dr4
                                                        (full, nolr)
 s_re framing errors                      all           re_early_last, re_early_last_split, re_late_last,
-                                                       re_late_last_wide, irq_errors, iter_truncated_store (full,
-                                                       nolr)
+                                                       re_late_last_wide, irq_errors, counters_framing,
+                                                       iter_truncated_store (full, nolr)
 s_ch framing errors                      all           ch_early_last, ch_late_last, irq_errors, iter_ch_error (full,
                                                        nolr)
 s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
@@ -242,7 +247,8 @@ Descriptor validation, rejected pushes   all           regs (every rule, TABLE_F
 Register access rules                    all           regs (reset values, access types, strobes, SLVERR, W1C,
                                                        shadows, a read and a write together)
 Counters                                 all           every test reads CNT_RE_OUT, CNT_JOB_DONE, CNT_MATRIX and
-                                                       CNT_LLL_CAP, counters and status_waits read CNT_RE_IN
+                                                       CNT_LLL_CAP, counters, counters_framing and status_waits
+                                                       read CNT_RE_IN
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
                                                        and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
@@ -270,11 +276,12 @@ Context readback                         all           ctx_readback, ctx_readbac
 
 ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well. With the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
 
+``counters_framing`` passes on all three builds at 5c001bb (``make run-top_BUILD_counters_framing``). CNT_RE_IN counts the erasures of an early s_re TLAST as the interface note states, a lone first beat included, and none of the beats that a late TLAST drops. On the full and nolr builds it also counts no RE of a rescore job whose s_apr packet ended early. In a copy of the case's host script that expects CNT_RE_IN without the erasures, the full build failed on the first read of the counter.
+
 These are not checked at the top level:
 
 * the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
 * counters wrapping past 2^32;
-* CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
 * a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
