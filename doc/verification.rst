@@ -322,17 +322,11 @@ Context readback                         all           ctx_readback, ctx_readbac
 These are not checked at the top level:
 
 * the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
-<<<<<<< HEAD
 * counters wrapping past 2^32, which ``unit_regs`` checks with the counter register forced near its limit;
-* CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, which ``unit_regs`` checks, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * a push rejected in the cycle of an ERROR clear. The register file takes one write at a time. In a trial of ``unit_regs`` at 56e61b3 that was not kept, a clear presented before the push's response was taken two edges after the push, and both the rejection and the clear changed ERROR one edge after their write was taken, so the two cannot meet at the ports;
 * a push into a full table in the cycle a job leaves it, whose outcome the interface note gives, because no test aims at that cycle;
 * how many REs of later jobs s_re takes beyond 64 while a rescore job waits, because the interface note bounds only the detected REs. In probes of the full build at 56e61b3, a hold until 65 REs ended and holds until 68 and 72 REs stalled;
-=======
-* counters wrapping past 2^32;
-* an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
->>>>>>> cntre
 * that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
