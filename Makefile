@@ -23,8 +23,7 @@ BUILDS ?= full nolr noiter
 BUILD_PARAMS_full := LR_EN=1 ITER_EN=1
 BUILD_PARAMS_nolr := LR_EN=0 ITER_EN=1
 BUILD_PARAMS_noiter := LR_EN=1 ITER_EN=0
-BUILD_PARAMS_base := LR_EN=0 ITER_EN=0
-BUILD_NAMES := full nolr noiter base
+BUILD_NAMES := full nolr noiter
 build_params = $(or $(BUILD_PARAMS_$(1)),$(error build $(1) has no BUILD_PARAMS_$(1)))
 # $(call build_param,BUILD,NAME)
 build_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(call build_params,$(1))))
@@ -142,7 +141,8 @@ test: $(TESTS:%=run-%)
 run-model:
 	@$(call run_script,model,cd dv/model && python3 -m pytest -q -m "not long" tests)
 
-# The long set adds thousands of reduction channels, cap 255 sweeps and every case in the base build.
+# The long set adds thousands of reduction channels, cap 255 sweeps and every case in a model configuration
+# without the reduction and the iterative pass.
 .PHONY: model-full
 model-full:
 	cd dv/model && python3 -m pytest -q tests
