@@ -19,7 +19,7 @@ First review
      - Job A on bank 0 PRBs 0 to 9, then job C on the same bank and PRBs (or A, a one-PRB job B on bank 1, then C). C's first REs find A's READY contexts and are detected with A's channel, and A's release frees contexts under C's REs.
      - serious
      - Every context records the job slot that owns it. An RE run is admitted only on a READY context owned by its own job, and a release frees only the job's own contexts.
-     - ``bank_reuse`` (A then C) and ``bank_reuse_short`` (A, B, then C) on every build, and ``top_full_bank_reuse_short_backpressure``, checked bit-exact. C has another channel and layer count than A, so an RE of C detected on A's context differs from the model. In every test the ingress checker asserts that a run is admitted only on a READY context owned by its own job, and the context store checker that a context is claimed only when FREE and freed only by its owner.
+     - ``bank_reuse`` (A then C) and ``bank_reuse_short`` (A, B, then C) on every build, and ``top_full_bank_reuse_short_backpressure``, checked bit-exact. C has another channel and layer count than A, so an RE of C detected on A's context differs from the model. These cases cannot show a release that frees another job's contexts, because C claims nothing before A's release. ``bank_reuse_disjoint`` on every build does: job B on other PRBs of A's bank has claimed contexts when A's release comes, and its REs cannot finish if the release frees them. In every test the ingress checker asserts that a run is admitted only on a READY context owned by its own job, and the context store checker that a context is claimed only when FREE and freed only by its owner.
    * - DR2
      - A tree stage that computes the center, rounding, residual, square and metric after its last parent arrives takes 14 cycles, so the tree alone needs about 228 cycles against 224 end to end.
      - serious

@@ -78,6 +78,8 @@ shared_bit                             all survivors sharing a bit
 single_layer_qpsk                      single-layer QPSK trees
 llr_bias                               a sample midway between two levels gives LLR 0
 bank_reuse, bank_reuse_short           reuse of a bank back to back, and a one-PRB job between two jobs
+bank_reuse_disjoint                    a job on other PRBs of the same bank, whose contexts are claimed when
+                                       the job before it releases its own, then a job on the first job's PRBs
 re_early_last, re_early_last_split     early TLAST on s_re (missing REs, a lone first beat), then a clean job
 re_late_last                           late TLAST on s_re, then a clean job
 re_late_last_wide                      late TLAST on s_re with two-beat REs, the error on the job's last beat only
@@ -228,8 +230,8 @@ Window order and held stores             full, nolr    iter_apr_before_store, it
 Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
 Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
 Store and rescore pushes rejected        noiter        regs, counters, irq_errors
-Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy; iter_dr4
-                                                       (full, nolr)
+Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, bank_reuse_disjoint,
+                                                       ctx_readback_busy; iter_dr4 (full, nolr)
 s_re framing errors                      all           re_early_last, re_early_last_split, re_late_last,
                                                        re_late_last_wide, irq_errors; iter_truncated_store (full,
                                                        nolr)
