@@ -107,7 +107,7 @@ Second review
      - With a 16-entry job table, 30 one-PRB jobs ahead of a 243-PRB job keep its contexts from being prepared early, and the RE path idles for most of each occasion.
      - serious
      - The job table holds 512 jobs in a RAM, with a read-ahead window for each client, and the slot identifier is 9 bits wide.
-     - ``unit_regs`` and ``regs`` on every build fill the table with 512 jobs and require TABLE_FULL on the next push.
+     - ``unit_regs`` and ``regs`` on every build fill the table with 512 jobs and require TABLE_FULL on the next push. ``read_ahead`` on every build pushes 30 one-PRB jobs and a job of 8 PRBs, holds s_re after the first RE, and requires every context of the last job to be READY while STATUS shows the first job waiting on s_re, so all 31 jobs are still in the table. The output is checked bit-exact.
    * - SR4
      - With the last parent at cycle 7, the serial path from center update to metric takes 6 cycles where 4 are budgeted, so the tree takes 195 cycles and the RE path 239.
      - serious

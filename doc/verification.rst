@@ -80,6 +80,9 @@ llr_bias                               a sample midway between two levels gives 
 bank_reuse, bank_reuse_short           reuse of a bank back to back, and a one-PRB job between two jobs
 bank_reuse_disjoint                    a job on other PRBs of the same bank, whose contexts are claimed when
                                        the job before it releases its own, then a job on the first job's PRBs
+read_ahead                             30 one-PRB jobs and a job of 8 PRBs, s_re held after the first RE
+                                       until every context of the last job is READY (the case is written
+                                       by ``dv/tests/read_ahead.py``)
 re_early_last, re_early_last_split     early TLAST on s_re (missing REs, a lone first beat), then a clean job
 re_late_last                           late TLAST on s_re, then a clean job
 re_late_last_wide                      late TLAST on s_re with two-beat REs, the error on the job's last beat only
@@ -239,6 +242,7 @@ s_ch framing errors                      all           ch_early_last, ch_late_la
                                                        nolr)
 s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
 Descriptor validation, rejected pushes   all           regs (every rule, TABLE_FULL, PUSH_BLOCKED), invalid_descriptor
+Job table depth, channel side ahead      all           regs (512 jobs), read_ahead (31 jobs)
 Register access rules                    all           regs (reset values, access types, strobes, SLVERR, W1C,
                                                        shadows, a read and a write together)
 Counters                                 all           every test reads CNT_RE_OUT, CNT_JOB_DONE, CNT_MATRIX and

@@ -6,7 +6,7 @@ TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back layers_modulations rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short bank_reuse_disjoint re_early_last \
   re_early_last_split re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset \
-  packing_gaps throughput throughput_full latency_resident llr_bias
+  packing_gaps throughput throughput_full latency_resident llr_bias read_ahead
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TB_LONG_TESTS := throughput throughput_full
@@ -42,7 +42,8 @@ TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure
 # REVIEW FINDINGS
 # The tests of the serious findings of doc/design_review.rst run on every build, because framing, context
 # ownership and output packing are the same in all of them.
-TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_split re_late_last ch_late_last
+TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_split re_late_last ch_late_last \
+  read_ahead
 
 # EVERY BUILD
 # The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN and a reset of two cycles in mid-traffic
