@@ -39,7 +39,7 @@ First review
      - s_re loses one beat of job A, so A's TLAST comes early. Framing by count takes job B's first beat into A, and every later job is shifted. The same happens on s_ch. A soft reset during a presented m_llr beat drops TVALID without a handshake.
      - serious
      - Framing recovers at every TLAST. An early TLAST pads the missing REs as erasures and a late one drops the extra beats, with errors in status and TUSER. A soft reset holds a presented beat and closes an open packet before the datapath resets.
-     - ``re_early_last``, ``re_early_last_split``, ``re_late_last``, ``ch_early_last`` and ``ch_late_last`` on every build, each followed by a clean job checked bit-exact, and ``soft_reset_hold`` on every build, where the port checker requires the held beat to stay valid until it is taken and the scoreboard checks the closing beat.
+     - ``re_early_last``, ``re_early_last_split``, ``re_late_last``, ``ch_early_last`` and ``ch_late_last`` on every build, each followed by a clean job checked bit-exact. On s_apr, ``iter_apr_early_last`` and ``iter_apr_late_last`` on the full and nolr builds, where two rescore jobs with an early or a late TLAST are followed by two clean rescore jobs, checked bit-exact. ``soft_reset_hold`` on every build, where the port checker requires the held beat to stay valid until it is taken and the scoreboard checks the closing beat.
    * - DR6
      - At a noise variance of zero with two equal columns, the Lovasz test swaps with rho^2 near zero and the saturated 1/rho wipes two rows of R and Q.
      - serious
