@@ -19,7 +19,7 @@ First review
      - Job A on bank 0 PRBs 0 to 9, then job C on the same bank and PRBs (or A, a one-PRB job B on bank 1, then C). C's first REs find A's READY contexts and are detected with A's channel, and A's release frees contexts under C's REs.
      - serious
      - Every context records the job slot that owns it. An RE run is admitted only on a READY context owned by its own job, and a release frees only the job's own contexts.
-     - ``bank_reuse`` (A then C) and ``bank_reuse_short`` (A, B, then C) on every build, and ``top_full_bank_reuse_short_backpressure``, checked bit-exact. C has another channel and layer count than A, so an RE of C detected on A's context differs from the model. In every test the ingress checker asserts that a run is admitted only on a READY context owned by its own job, and the context store checker that a context is claimed only when FREE and freed only by its owner.
+     - ``bank_reuse`` (A then C) and ``bank_reuse_short`` (A, B, then C) on every build, and ``top_full_bank_reuse_short_backpressure``, checked bit-exact. C has another channel and layer count than A, so an RE of C detected on A's context differs from the model. These cases cannot show a release that frees another job's contexts, because C claims nothing before A's release. ``bank_reuse_disjoint`` on every build does: job B on other PRBs of A's bank has claimed contexts when A's release comes, and its REs cannot finish if the release frees them. In every test the ingress checker asserts that a run is admitted only on a READY context owned by its own job, and the context store checker that a context is claimed only when FREE and freed only by its owner.
    * - DR2
      - A tree stage that computes the center, rounding, residual, square and metric after its last parent arrives takes 14 cycles, so the tree alone needs about 228 cycles against 224 end to end.
      - serious
@@ -39,7 +39,7 @@ First review
      - s_re loses one beat of job A, so A's TLAST comes early. Framing by count takes job B's first beat into A, and every later job is shifted. The same happens on s_ch. A soft reset during a presented m_llr beat drops TVALID without a handshake.
      - serious
      - Framing recovers at every TLAST. An early TLAST pads the missing REs as erasures and a late one drops the extra beats, with errors in status and TUSER. A soft reset holds a presented beat and closes an open packet before the datapath resets.
-     - ``re_early_last``, ``re_early_last_split``, ``re_late_last``, ``ch_early_last`` and ``ch_late_last`` on every build, each followed by a clean job checked bit-exact, and ``soft_reset_hold`` on every build, where the port checker requires the held beat to stay valid until it is taken and the scoreboard checks the closing beat.
+     - ``re_early_last``, ``re_early_last_split``, ``re_late_last``, ``ch_early_last`` and ``ch_late_last`` on every build, each followed by a clean job checked bit-exact. On s_apr, ``iter_apr_early_last`` and ``iter_apr_late_last`` on the full and nolr builds, where two rescore jobs with an early or a late TLAST are followed by two clean rescore jobs, checked bit-exact. ``soft_reset_hold`` on every build, where the port checker requires the held beat to stay valid until it is taken and the scoreboard checks the closing beat.
    * - DR6
      - At a noise variance of zero with two equal columns, the Lovasz test swaps with rho^2 near zero and the saturated 1/rho wipes two rows of R and Q.
      - serious
@@ -107,7 +107,7 @@ Second review
      - With a 16-entry job table, 30 one-PRB jobs ahead of a 243-PRB job keep its contexts from being prepared early, and the RE path idles for most of each occasion.
      - serious
      - The job table holds 512 jobs in a RAM, with a read-ahead window for each client, and the slot identifier is 9 bits wide.
-     - ``unit_regs`` and ``regs`` on every build fill the table with 512 jobs and require TABLE_FULL on the next push.
+     - ``unit_regs`` and ``regs`` on every build fill the table with 512 jobs and require TABLE_FULL on the next push. ``read_ahead`` on every build pushes 30 one-PRB jobs and a job of 8 PRBs, holds s_re after the first RE, and requires every context of the last job to be READY while STATUS shows the first job waiting on s_re, so all 31 jobs are still in the table. The output is checked bit-exact.
    * - SR4
      - With the last parent at cycle 7, the serial path from center update to metric takes 6 cycles where 4 are budgeted, so the tree takes 195 cycles and the RE path 239.
      - serious

@@ -4,9 +4,9 @@
 TB_MODEL_DIR := dv/model
 TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back layers_modulations rank_deficient noise_zero \
-  center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
-  re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps \
-  throughput throughput_full latency_resident llr_bias
+  center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short bank_reuse_disjoint re_early_last \
+  re_early_last_split re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset \
+  packing_gaps throughput throughput_full latency_resident llr_bias read_ahead
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TB_LONG_TESTS := throughput throughput_full
@@ -40,11 +40,12 @@ TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_laye
 TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure layers_modulations llr_bias
 
 # REVIEW FINDINGS
-# The tests of the serious findings DR1, DR3 and DR5 of doc/design_review.rst (bank reuse, packing with gaps,
-# s_re and s_ch framing) that the smoke set lacks. The two reduced builds take them, because framing, context
-# ownership and output packing are the same in every build. The review's other tests that run on every build
-# are in the smoke set and the lists of those builds.
-TB_REVIEW_TESTS := bank_reuse packing_gaps re_early_last_split re_late_last ch_late_last
+# The tests of the serious findings DR1, DR3 and DR5 and of SR3 of doc/design_review.rst (bank reuse, packing
+# with gaps, s_re and s_ch framing, channels read ahead) that the smoke set lacks. The two reduced builds take
+# them, because framing, context ownership and output packing are the same in every build. The review's other
+# tests that run on every build are in the smoke set and the lists of those builds.
+TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_split re_late_last ch_late_last \
+  read_ahead
 
 # EVERY BUILD
 # The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN with and without s_re framing errors and a
