@@ -18,11 +18,11 @@ module tb_top;
   tb_axis_if llr_if (.clk(clk));
 
   // DESIGN
+  // The design keeps its own PRB count and table depth, so that the tests compare its defaults with the
+  // sizes of the interface note held here.
   tgl_top #(
-    .LR_EN(LR_EN),
-    .ITER_EN(ITER_EN),
-    .NUM_PRB_P(NUM_PRB),
-    .JOB_DEPTH_P(JOB_DEPTH)
+    .LR_EN  (LR_EN),
+    .ITER_EN(ITER_EN)
   ) dut (
     .clk(clk),
     .rst_n(sys_if.rst_n),
