@@ -48,6 +48,9 @@ def with_reduction(ctx, modulation=None, lr=False, cap=16):
     else:
         ctx["reduced"] = lll.identity(ctx["real"])
     final = ctx["reduced"]
+    r = np.asarray(final["r"], dtype=np.int64)
+    if np.any(np.tril(r, -1)) or np.any(np.diagonal(r) < 0):
+        raise ValueError("R of a context is not upper triangular with a non-negative diagonal")
     ctx["t"] = final["t"]
     ctx["nr"], ctx["r2"] = tree_fields(final["r"], final["recip"])
 

@@ -47,15 +47,18 @@ def stack_contexts(contexts, owner):
             "inv_s2": gather([ctx["inv_s2"] for ctx in contexts])}
 
 
-def detect_stacked(fields, y_re, y_im, layers, ports, modulation, k, erased=None):
-    """Rotation, tree search and LLRs of REs with per-RE context fields from stack_contexts."""
+def detect_stacked(fields, y_re, y_im, layers, ports, modulation, k, erased=None, trace=None):
+    """Rotation, tree search and LLRs of REs with per-RE context fields from stack_contexts.
+
+    A trace list, when given, receives the search's survivors and SIC centers level by level (see kbest).
+    """
     centers, _ = rotate_real(fields["q"], fields["d"], fields["recip"], y_re, y_im, ports, modulation)
     shared = all(np.array_equal(fields[key][0], fields[key]) for key in ("zmin", "zmax"))
     if shared:
         zmin, zmax = fields["zmin"][0], fields["zmax"][0]
     else:
         zmin, zmax = fields["zmin"], fields["zmax"]
-    valid, metric, z = kbest(centers, fields["nr"], fields["r2"], zmin, zmax, layers, k)
+    valid, metric, z = kbest(centers, fields["nr"], fields["r2"], zmin, zmax, layers, k, trace)
     soft = llr(valid, metric, z, layers, modulation, fields["sigma2"], fields["inv_s2"], erased, fields["t"])
     return soft, {"centers": centers, "valid": valid, "metric": metric, "z": z}
 

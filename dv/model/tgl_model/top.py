@@ -7,10 +7,11 @@ import numpy as np
 
 from . import channel
 from . import iter as iter_pass
-from .constants import bits_per_symbol, parse_modulation
+from .constants import OMEGA, bits_per_symbol, levels_per_dim, parse_modulation
 from .context import bounds
 from .detector import detect_stacked, prepare_batch, stack_contexts, to_nr_order
-from .llr import candidate_bits
+from .fixed import rnd
+from .llr import back_transform, candidate_bits
 from .pack import complex_word, hex_word, pack_words
 from .readback import Plan as ReadbackPlan
 
@@ -26,6 +27,7 @@ ERROR_BITS = {"DESC_INVALID": 0, "TABLE_FULL": 1, "PUSH_BLOCKED": 2, "RE_EARLY_L
               "LLL_OVERFLOW": 10, "LLL_DEGENERATE": 11}
 LLL_ERRORS = (1 << ERROR_BITS["LLL_CAP"]) | (1 << ERROR_BITS["LLL_OVERFLOW"]) | (1 << ERROR_BITS["LLL_DEGENERATE"])
 NUM_PRB = 273
+SEARCH_KEYS = ("sic_outside", "sic_outside_moved", "shared_bits_list", "quantized")
 BEAT_BYTES = 32
 
 
@@ -35,7 +37,7 @@ JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modu
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
             "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "s_apr_framing", "matrix"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
-             "decoder", "reach", "count_re_in"}
+             "decoder", "reach", "count_re_in", "overlaps", "steady"}
 PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
               "early_streams", "readback"}
 STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
@@ -149,8 +151,11 @@ def matrix_beats(stream, phase, rng, sigma2_code, h_re, h_im, ports, layers, fra
 
 # ONE JOB
 
-def run_job(rng, job, phase, s_ch, s_re, lr=True):
-    """Stimulus beats of a job and its expected output REs."""
+def run_job(rng, job, phase, s_ch, s_re, lr=True, search_stats=False):
+    """Stimulus beats of a job and its expected output REs.
+
+    With search_stats the job also counts the corners that its search and LLRs reach (see search_figures).
+    """
     layers, ports, modulation = job["layers"], job["ports"], job["modulation"]
     h, sigma2 = draw_channels(rng, job)
     sigma2_code = channel.quantize_sigma2(sigma2)
@@ -230,7 +235,8 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True):
 
     # detection, vectorized over the job
     stacked = stack_contexts(contexts, prb_of)
-    soft, found = detect_stacked(stacked, full_re, full_im, layers, ports, modulation, job["k"], erased)
+    trace = [] if search_stats else None
+    soft, found = detect_stacked(stacked, full_re, full_im, layers, ports, modulation, job["k"], erased, trace)
     centers, valid, metric, z = found["centers"], found["valid"], found["metric"], found["z"]
     sigma2_re, inv_s2_re, t_re = stacked["sigma2"], stacked["inv_s2"], stacked["t"]
     zmin, zmax = bounds(modulation)
@@ -266,6 +272,8 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True):
                      "cap": sum(item["cap_reached"] for item in status),
                      "overflow": sum(item["overflow"] for item in status),
                      "degenerate": sum(item["degenerate"] for item in status)}}
+    if search_stats:
+        stats.update(search_figures(trace, found, stacked, layers, modulation, erased))
     return {"llr": nr_order, "flags": flags, "job_error": job_error, "errors": errors,
             "matrices": job["prb_count"], "res": res, "stats": stats, "entries": entries, "contexts": contexts}
 
@@ -276,6 +284,44 @@ def _no_opposite(valid, z, layers, modulation, t=None):
     ones = (bits == 1) & v
     zeros = (bits == 0) & v
     return (~ones.any(axis=1) | ~zeros.any(axis=1))[:, :layers].sum()
+
+
+def search_figures(trace, found, stacked, layers, modulation, erased):
+    """Corners reached by the search and LLRs of a job, counted over its REs that are not erased.
+
+    sic_outside counts SIC centers of live parents that round outside their level's bounds, and
+    sic_outside_moved those among them at a level whose bounds the reduction moved off the constellation's.
+    shared_bits_list counts bits that every candidate of a list of two or more shares, whose LLR is clamped.
+    quantized counts candidate dimensions whose back-transformed amplitude lies outside the constellation.
+    """
+    valid, z, centers = found["valid"], found["z"], found["centers"]
+    count = valid.shape[0]
+    live_re = ~np.asarray(erased, dtype=bool)
+    zmin = np.broadcast_to(stacked["zmin"], (count, 16))
+    zmax = np.broadcast_to(stacked["zmax"], (count, 16))
+    wmin, wmax = OMEGA[modulation]
+    moved = (zmin != wmin) | (zmax != wmax)
+
+    # SIC CENTERS
+    top = 2 * layers - 1
+    places = [(top, centers[:, None, top], np.ones((count, 1), dtype=bool))]
+    for level, survivors, _, _, path_centers in trace:
+        if level > 0:
+            places.append((level - 1, path_centers[:, :, level - 1], survivors))
+    outside = outside_moved = 0
+    for level, center, live in places:
+        rounded = rnd(center, 8)
+        out = live & live_re[:, None] & ((rounded < zmin[:, level, None]) | (rounded > zmax[:, level, None]))
+        outside += int(out.sum())
+        outside_moved += int((out & moved[:, level, None]).sum())
+
+    # SHARED BITS AND QUANTIZED CANDIDATES
+    listed = live_re & (valid.sum(axis=1) >= 2)
+    shared = _no_opposite(valid[listed], z[listed], layers, modulation, stacked["t"][listed])
+    amplitude = 2 * back_transform(z, layers, stacked["t"]) - 1
+    beyond = (np.abs(amplitude) > levels_per_dim(modulation) - 1) & valid[:, :, None] & live_re[:, None, None]
+    return {"sic_outside": outside, "sic_outside_moved": outside_moved, "shared_bits_list": int(shared),
+            "quantized": int(beyond.sum())}
 
 
 # EGRESS PACKING
@@ -382,7 +428,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             if job["pass"] == 2:
                 result = iter_pass.rescore_job(rng, job, phase_index, window, decoder)
             else:
-                result = run_job(rng, job, phase_index, s_ch, s_re, lr)
+                result = run_job(rng, job, phase_index, s_ch, s_re, lr, search_stats="reach" in case)
                 prepared = job
             if job["tag"] in readback_jobs:
                 readback_jobs[job["tag"]]["contexts"] = result.get("contexts", [])
@@ -414,6 +460,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                                     "bit_errors": int(((result["llr"] < 0).astype(int) != stats["bits"]).sum()),
                                     "short_lists": int((stats["valid_counts"] < job["k"]).sum()),
                                     "lll": stats["lll"]})
+            summary["jobs"][-1].update({key: stats[key] for key in SEARCH_KEYS if key in stats})
 
         host.append("PHASE {}".format(phase_index))
         readback = ReadbackPlan(readback_jobs, lr)
@@ -456,7 +503,9 @@ def run_case(case, out_dir, lr=True, iter_en=True):
              "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(),
              "settings.txt": ["ready_percent {}".format(sink.get("ready_percent", 100)),
                               "seed {}".format(sink.get("seed", 1)),
-                              "measure {}".format(case.get("measure", "none"))]}
+                              "measure {}".format(case.get("measure", "none")),
+                              "overlaps {}".format(case.get("overlaps", 0)),
+                              "steady {}".format(int(bool(case.get("steady"))))]}
     for name, lines in files.items():
         with open(os.path.join(out_dir, name), "w") as handle:
             handle.write("".join(line + "\n" for line in lines))
@@ -496,12 +545,15 @@ def check_phases(phases):
 
 
 def check_reach(reach, jobs, lr):
-    """The rescoring range that a case must reach in the build, against the figures of its rescore jobs."""
-    wanted = reach["lr" if lr else "no_lr"]
-    reached = {key: max((job.get(key, 0) for job in jobs if job.get("rescore")), default=0) for key in wanted}
+    """The range that a case must reach in the build, against the largest figure of its jobs.
+
+    Rescore jobs give the rescoring figures, and detect jobs the search figures and no_opposite_bits.
+    """
+    wanted = reach.get("lr" if lr else "no_lr", {})
+    reached = {key: max((job.get(key, 0) for job in jobs), default=0) for key in wanted}
     for key, least in wanted.items():
         if reached[key] < least:
-            raise ValueError("rescoring reaches {} = {}, the case asks for {} or more".format(key, reached[key], least))
+            raise ValueError("the case reaches {} = {} and asks for {} or more".format(key, reached[key], least))
     return reached
 
 
