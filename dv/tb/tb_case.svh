@@ -23,6 +23,7 @@ class tb_case;
   int ready_percent = 100;
   int sink_seed;
   string measure = "none";
+  int overlaps;  // pairs of jobs with different layer counts that must meet in the block
   bit ch_gaps_given;
   bit re_gaps_given;
 
@@ -137,6 +138,7 @@ class tb_case;
         "ready_percent": ready_percent = value.atoi();
         "seed": sink_seed = value.atoi();
         "measure": measure = value;
+        "overlaps": overlaps = value.atoi();
         default: ;
       endcase
     end

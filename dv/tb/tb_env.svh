@@ -713,7 +713,53 @@ class tb_env;
     end
     if (tcase.measure == "throughput") measure_throughput();
     if (tcase.measure == "rescore") ldpc.report_rate(phase);
+    if (tcase.overlaps > 0) count_overlaps();
   endtask
+
+  // LAYER COUNTS MEETING IN THE BLOCK
+  // Two jobs in a row with different layer counts meet in the block when s_re takes the first RE of the second
+  // before the last beat of the first leaves m_llr. The RE numbers of s_re follow the detect jobs of the phase,
+  // so a phase whose s_re RE count differs from its jobs' cannot be counted and fails.
+  int overlaps_seen;
+
+  function automatic void count_overlaps();
+    push_t jobs[$];
+    logic [7:0] tags[int];
+    int next_push = 0;
+    longint first_re = 0;
+    int previous = -1;
+    foreach (tcase.pushes[i])
+      if (tcase.pushes[i].phase == phase) jobs.push_back(tcase.pushes[i]);
+    foreach (tcase.llr_beats[i])
+      if (tcase.llr_beats[i].phase == phase) tags[tcase.llr_beats[i].job] = tcase.llr_beats[i].user[7:0];
+
+    foreach (tags[job]) begin
+      push_t push;
+      while (next_push < jobs.size() && jobs[next_push].tag != tags[job]) next_push++;
+      if (next_push == jobs.size()) begin
+        fail($sformatf("overlaps: job %0d of phase %0d (tag 0x%02h) matches no push", job, phase, tags[job]));
+        return;
+      end
+      push = jobs[next_push++];
+      if (push.cfg[21:20] == 2'd2) begin
+        previous = -1;
+        continue;
+      end
+      if (previous >= 0 && jobs[previous].cfg[3:0] != push.cfg[3:0] && job > 0
+          && scoreboard.job_last_cycle.exists(job - 1) && re.re_end_cycle.exists(first_re)
+          && re.re_end_cycle[first_re] < scoreboard.job_last_cycle[job - 1]) begin
+        overlaps_seen++;
+        note($sformatf("overlaps: job %0d (%0d layers) took its first RE at cycle %0d, job %0d (%0d layers) left at %0d",
+                       job, push.cfg[3:0], re.re_end_cycle[first_re], job - 1, jobs[previous].cfg[3:0],
+                       scoreboard.job_last_cycle[job - 1]));
+      end
+      previous = next_push - 1;
+      first_re += job_res(push.prb, push.cfg);
+    end
+    if (first_re != re.re_taken)
+      fail($sformatf("overlaps: phase %0d took %0d REs on s_re and its detect jobs hold %0d", phase, re.re_taken,
+                     first_re));
+  endfunction
 
   task automatic wait_phase_beats(longint count, longint timeout = 400000);
     longint cycles_start = sys.cycle;
@@ -835,5 +881,11 @@ class tb_env;
                        TARGET_LATENCY, scoreboard.latency_max));
     end
     if (tcase.measure == "throughput" && throughput_mres == 0.0) fail("throughput was never measured");
+    if (tcase.overlaps > 0) begin
+      note($sformatf("overlaps: %0d pairs of jobs with different layer counts met in the block", overlaps_seen));
+      if (overlaps_seen < tcase.overlaps)
+        fail($sformatf("%0d pairs of jobs with different layer counts met in the block, the case asks for %0d",
+                       overlaps_seen, tcase.overlaps));
+    end
   endfunction
 endclass
