@@ -30,14 +30,20 @@ TB_LR_TESTS := $(TB_LR_CASES) prep_paced
 # reduction, and the context store loads no transform memory there.
 TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readback_race
 
+# CORNER CASES
+# Every build runs each corner case of detection as its own test, because the search, the bounds and the LLR
+# path differ between the builds.
+TB_CORNER_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_back_to_back
+
 # WHAT EACH REDUCED BUILD CHANGES
-# Without reduction the search runs on the sorted QR alone, so that build also runs the corner cases of
-# detection, heavy backpressure, its own rate and paced preparation. Without the iterative pass the output
-# path has no rescore jobs to merge, so that build also runs the drain, credit and backpressure tests of the
-# output and the rounding case of the LLR unit.
-TB_NOLR_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_modulations \
-  random_k_sweep layers_back_to_back_backpressure llr_bias soft_reset_hold throughput prep_paced credits_full
-TB_NOITER_TESTS := soft_reset_hold credits_full layers_back_to_back_backpressure layers_modulations llr_bias
+# Without reduction the search runs on the sorted QR alone, so that build also runs heavy backpressure, its
+# own rate and paced preparation. Without the iterative pass the output path has no rescore jobs to merge, so
+# that build also runs the drain, credit and backpressure tests of the output and the rounding case of the
+# LLR unit.
+TB_NOLR_TESTS := $(TB_CORNER_TESTS) layers_modulations random_k_sweep layers_back_to_back_backpressure llr_bias \
+  soft_reset_hold throughput prep_paced credits_full
+TB_NOITER_TESTS := $(TB_CORNER_TESTS) soft_reset_hold credits_full layers_back_to_back_backpressure \
+  layers_modulations llr_bias
 
 # REVIEW FINDINGS
 # The tests of the serious findings of doc/design_review.rst run on every build, because framing, context
