@@ -6,7 +6,7 @@ TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back layers_modulations rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
   re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps \
-  throughput throughput_full latency_resident llr_bias
+  throughput throughput_full latency_resident llr_bias job_boundaries
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TB_LONG_TESTS := throughput throughput_full
@@ -33,7 +33,8 @@ TB_READBACK_CASES := ctx_readback ctx_readback_loads ctx_readback_busy ctx_readb
 # CORNER CASES
 # Every build runs each corner case of detection as its own test, because the search, the bounds and the LLR
 # path differ between the builds.
-TB_CORNER_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_back_to_back
+TB_CORNER_TESTS := rank_deficient noise_zero center_outside shared_bit single_layer_qpsk layers_back_to_back \
+  job_boundaries
 
 # WHAT EACH REDUCED BUILD CHANGES
 # Without reduction the search runs on the sorted QR alone, so that build also runs heavy backpressure, its

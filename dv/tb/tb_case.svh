@@ -24,6 +24,7 @@ class tb_case;
   int sink_seed;
   string measure = "none";
   int overlaps;  // pairs of jobs with different layer counts that must meet in the block
+  bit steady;  // s_re must take one RE every RE_INTERVAL cycles after the first
   bit ch_gaps_given;
   bit re_gaps_given;
 
@@ -139,6 +140,7 @@ class tb_case;
         "seed": sink_seed = value.atoi();
         "measure": measure = value;
         "overlaps": overlaps = value.atoi();
+        "steady": steady = (value.atoi() != 0);
         default: ;
       endcase
     end

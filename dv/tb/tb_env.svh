@@ -714,7 +714,45 @@ class tb_env;
     if (tcase.measure == "throughput") measure_throughput();
     if (tcase.measure == "rescore") ldpc.report_rate(phase);
     if (tcase.overlaps > 0) count_overlaps();
+    if (tcase.steady) check_steady();
   endtask
+
+  // NO BUBBLE AT PRB AND JOB BOUNDARIES
+  // Every context of the phase is resident before s_re starts, s_re then offers a beat in every cycle and m_llr
+  // is never held, so s_re must take every RE after the first of the phase at most RE_INTERVAL cycles after the
+  // RE before it, across PRB and job boundaries alike. The first REs are taken faster while the block fills.
+  function automatic void check_steady();
+    bit job_start[longint];
+    longint first_re = 0;
+    longint boundary_worst = 0;
+    longint inside_worst = 0;
+    int slow = 0;
+    if (re.use_gaps || tcase.ready_percent < 100 || extra_backpressure || tcase.measure != "latency")
+      fail("steady: the phase needs resident contexts, s_re without gaps and m_llr never held");
+    foreach (tcase.pushes[i])
+      if (tcase.pushes[i].phase == phase) begin
+        job_start[first_re] = 1;
+        first_re += job_res(tcase.pushes[i].prb, tcase.pushes[i].cfg);
+      end
+    if (first_re != re.re_taken || first_re < 2) begin
+      fail($sformatf("steady: phase %0d took %0d REs on s_re and its jobs hold %0d", phase, re.re_taken, first_re));
+      return;
+    end
+    for (longint n = 1; n < re.re_taken; n++) begin
+      longint interval = re.re_end_cycle[n] - re.re_end_cycle[n-1];
+      if (job_start.exists(n)) begin
+        if (interval > boundary_worst) boundary_worst = interval;
+      end else if (interval > inside_worst) inside_worst = interval;
+      if (interval > RE_INTERVAL) begin
+        slow++;
+        if (slow <= 8)
+          fail($sformatf("steady: s_re took RE %0d of phase %0d %0d cycles after the RE before it%s, expected %0d or less",
+                         n, phase, interval, job_start.exists(n) ? ", the first of its job" : "", RE_INTERVAL));
+      end
+    end
+    note($sformatf("steady: %0d REs, intervals of %0d cycles at most across job boundaries and %0d inside jobs",
+                   re.re_taken, boundary_worst, inside_worst));
+  endfunction
 
   // LAYER COUNTS MEETING IN THE BLOCK
   // Two jobs in a row with different layer counts meet in the block when s_re takes the first RE of the second

@@ -58,6 +58,7 @@ package tb_pkg;
   localparam int TARGET_LATENCY = 224;
   localparam int TARGET_CTX_PREP = 1024;
   localparam int TARGET_MATRIX_INTERVAL = 336;
+  localparam int RE_INTERVAL = 4;  // cycles per RE of the RE path
 
   // BEATS AND JOBS
   typedef struct {
