@@ -69,12 +69,16 @@ Test                                   Content
 regs                                   reset values, access types, SLVERR, W1C, shadows, validation errors
 random_mixed_a, random_mixed_b         random jobs over layers, ports, modulations and K with backpressure
 random_k_sweep                         K from 1 to 8
-layers_back_to_back                    jobs with different layer counts back to back
+layers_back_to_back                    jobs with different layer counts back to back, each of the seven
+                                       pairs required to meet in the block (the first RE of a job taken
+                                       before the last beat of the job ahead leaves)
 layers_modulations                     every layer count with every modulation, one PRB each
 rank_deficient                         two equal columns
 noise_zero                             noise variance zero
-center_outside                         SIC centers outside the lattice bounds
-shared_bit                             all survivors sharing a bit
+center_outside                         SIC centers outside the lattice bounds (the model fails the case if
+                                       no center of a live parent rounds outside its level's bounds)
+shared_bit                             all survivors sharing a bit (the model fails the case if no list of
+                                       two or more candidates shares a bit)
 single_layer_qpsk                      single-layer QPSK trees
 llr_bias                               a sample midway between two levels gives LLR 0
 bank_reuse, bank_reuse_short           reuse of a bank back to back, and a one-PRB job between two jobs
@@ -90,6 +94,11 @@ flush_restart                          a stale input beat during the soft reset 
 packing_gaps                           one-layer QPSK and 8-layer 64-QAM packing with gaps on s_re
 throughput, throughput_full            sustained rate with channels streaming into alternate banks
 latency_resident                       latency of every RE with the context resident
+job_boundaries                         seven jobs of different layer counts, modulations, K and port counts
+                                       (1 to 16) with every context resident, s_re without gaps and m_llr
+                                       never held: every RE taken by s_re within 4 cycles of the one before,
+                                       the six pairs of jobs meeting in the block, and every latency within
+                                       224 cycles
 ``*_backpressure``                     the same case with heavy random backpressure on m_llr
 lll_cap                                cap-heavy channels that reach the cap of 16, and a cap of 255, with
                                        CNT_LLL_CAP and the ERROR bits checked
@@ -97,7 +106,9 @@ lll_degenerate                         equal columns at sigma^2 = 0 in several l
 lll_cap_degenerate                     channels with a column of one LSB at sigma^2 = 0, whose reduction
                                        ends both capped and degenerate at caps 0, 1 and 2 (and degenerate
                                        alone at 16)
-lll_corner                             the corner cases of the requirements with reduction on
+lll_corner                             the corner cases of the requirements with reduction on, required to
+                                       reach SIC centers outside bounds that T^-1 moved, shared bits and
+                                       candidates quantized to the constellation by the back-transform
 prep_paced                             cap-heavy channels at one matrix per 336 cycles, every context
                                        timed against 1,024 cycles
 prep_loaded                            six jobs of 12 PRBs on alternating banks, each job's matrices
@@ -177,7 +188,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -186,35 +197,49 @@ A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.kno
 Feature coverage at the top level
 ---------------------------------
 
-The table lists the features of the block with the top-level tests that check them against the model or the interface note. A test without builds in parentheses runs on every build of its row ("all" is full, nolr and noiter). We took the tests from the lists of ``dv/tb/tb.mk`` and what each checks from the tests themselves.
+The table lists the features and invariants of the block with the tests that check them against the model or the interface note, at the top level unless a unit test or proof is named. A test without builds in parentheses runs on every build of its row ("all" is full, nolr and noiter). We took the tests from the lists of ``dv/tb/tb.mk`` and what each checks from the tests themselves.
 
 =======================================  ============  ===============================================================
 Feature                                  Builds        Tests
 =======================================  ============  ===============================================================
 Layers 1 to 8 with every modulation      all           layers_modulations, iter_store_rescore (full, nolr), lll_corner
                                                        (full, noiter)
-Port counts 1 to 16                      all           random_mixed_a, layers_modulations, latency_resident, one port
-                                                       in single_layer_qpsk (full, nolr) and lll_corner (full, noiter)
+Port counts 1 to 16                      all           layers_modulations (2 to 15), latency_resident (16),
+                                                       single_layer_qpsk and job_boundaries (1 and 16), random_mixed_a
 K 1 to 8                                 all           layers_modulations, random_k_sweep (full, nolr), lll_corner
                                                        (full, noiter)
 Detection rate                           all           throughput_full (full), throughput (nolr, noiter), at 8 layers,
                                                        16 ports, 64-QAM and K = 8
-Latency with the context resident        all           latency_resident, packing_gaps, and the RE path timing
-                                                       contract of the unit checkers in every test
+Latency with the context resident        all           latency_resident, packing_gaps, job_boundaries (seven layer
+                                                       counts), and the RE path timing contract of the unit checkers
+                                                       in every test
+No bubble at PRB and job boundaries      all           job_boundaries (every RE taken within 4 cycles of the one
+                                                       before); throughput_full (full) and throughput (nolr, noiter),
+                                                       which a cycle lost at every PRB boundary would fail
 Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
                                                        latency_resident
 LLR values, NR order and m_llr packing   all           every test, beat by beat against the model (tkeep, one or two
                                                        beats per RE, tag, TLAST), packing_gaps
 LLR rounding at a midpoint               all           llr_bias
-Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate (full, noiter),
-                                                       lll_corner (full, noiter)
-Noise variance of zero                   all           noise_zero (full, nolr), lll_corner (full, noiter), iter_dr7
-                                                       (full, nolr)
-SIC centers outside the bounds           all           center_outside (full, nolr), lll_corner (full, noiter)
-All survivors sharing a bit              all           shared_bit (full, nolr), lll_corner (full, noiter)
-Single-layer QPSK                        all           single_layer_qpsk (full, nolr), lll_corner (full, noiter)
-Layer counts back to back                all           random_mixed_a, layers_back_to_back_backpressure,
-                                                       layers_back_to_back (full), lll_corner (full, noiter)
+Two equal columns                        all           rank_deficient, lll_degenerate and lll_corner (full, noiter)
+Noise variance of zero                   all           noise_zero, lll_corner (full, noiter), iter_dr7 (full, nolr)
+SIC centers outside the bounds           all           center_outside, lll_corner (full, noiter, also at levels whose
+                                                       bounds T^-1 moved), each required by the model
+All survivors sharing a bit, LLR clamp   all           shared_bit, lll_corner (full, noiter), each required by the
+                                                       model
+Single-layer QPSK                        all           single_layer_qpsk, lll_corner (full, noiter)
+Layer counts back to back                all           layers_back_to_back, layers_back_to_back_backpressure and
+                                                       job_boundaries, with every pair required to meet in the
+                                                       block; lll_corner (full, noiter)
+Candidates quantized by the              full, noiter  lll_corner (required by the model), also reached in
+back-transform                                         rank_deficient
+T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor on every context of every test
+R upper triangular, diagonal >= 0        all           the reduction monitor (full, noiter); the model requires it
+                                                       of every context it prepares, and every test compares the
+                                                       tree fields through its LLRs and ctx_readback word by word
+K smallest survivors at every level      all           unit_kbest (lists bit-exact with the model's selection), and
+                                                       every test through its LLRs
+Every RE once and in order               all           the job checker in every test, the ordering proofs
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
                                                        lll_zero_column, lll_swap_saturates, ctx_readback,
                                                        irq_errors, and the reduction monitor in every test
@@ -274,7 +299,7 @@ These are not checked at the top level:
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
-* that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
+* that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident``, ``packing_gaps`` and ``job_boundaries`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
 * a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
