@@ -231,8 +231,8 @@ Single-layer QPSK                        all           single_layer_qpsk, lll_co
 Layer counts back to back                all           layers_back_to_back, layers_back_to_back_backpressure and
                                                        job_boundaries, with every pair required to meet in the
                                                        block; lll_corner (full, noiter)
-Candidates quantized by the              full, noiter  lll_corner (required by the model), also reached in
-back-transform                                         rank_deficient
+Candidates quantized by back-transform   full, noiter  lll_corner (required by the model), also reached in
+                                                       rank_deficient
 T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor on every context of every test
 R upper triangular, diagonal >= 0        all           the reduction monitor (full, noiter); the model requires it
                                                        of every context it prepares, and every test compares the
