@@ -120,7 +120,7 @@ egress, to the last beat of a two-beat RE taken        6          4
 total                                                  209        213
 =====================================================  =========  =======
 
-The rotation and the LLR unit exceed their budgets by 4 and 3 cycles, because the rotation's gain scaling and the back-transform each took pipeline stages to meet the clock, and the 11 cycles left below the requirement absorb them. The requirement is 224 cycles. The worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 is 218 cycles (``make test``, test ``top_full_latency_resident``, at 9e1ff3d). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
+The rotation and the LLR unit exceed their budgets by 4 and 3 cycles, which the 11 cycles between the design total and the requirement absorb. The requirement is 224 cycles. The worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 is 218 cycles (``make test``, test ``top_full_latency_resident``, at 9e1ff3d). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 
