@@ -712,7 +712,7 @@ class tb_env;
       end
     end
     if (tcase.measure == "throughput") measure_throughput();
-    if (tcase.measure == "rescore") ldpc.report_rate(phase);
+    if (tcase.measure == "rescore") measure_rescore();
   endtask
 
   task automatic wait_phase_beats(longint count, longint timeout = 400000);
@@ -814,6 +814,49 @@ class tb_env;
     if (throughput_mres < TARGET_MRES)
       fail($sformatf("throughput %.2f M RE/s after the first job, the target is %.1f", throughput_mres,
                      TARGET_MRES));
+  endfunction
+
+  // RESCORE RATE
+  // The rate is the mean interval between the last beats of successive rescored REs, from the first RE to the
+  // last, so the first RE's latency stays out of it. The latencies run from the a priori beats taken on s_apr
+  // to the m_llr beats of the same job.
+  function automatic void measure_rescore();
+    int measured = 0;
+    foreach (ldpc.jobs[i]) begin
+      int tag = int'(ldpc.jobs[i].tag);
+      int res = ldpc.jobs[i].res;
+      longint out_ends[$];
+      longint apr_ends[$];
+      longint span;
+      longint step_max = 0;
+      longint latency_max = 0;
+      if (ldpc.jobs[i].phase != phase) continue;
+      if (scoreboard.re_end_of_tag.exists(tag)) out_ends = scoreboard.re_end_of_tag[tag];
+      if (ldpc.re_end_taken.exists(tag)) apr_ends = ldpc.re_end_taken[tag];
+      if (res < 2 || out_ends.size() != res || apr_ends.size() != res || !ldpc.first_taken.exists(tag)) begin
+        fail($sformatf("rescore job 0x%02h: %0d REs, %0d rescored and %0d with their a priori LLRs taken", tag, res,
+                       out_ends.size(), apr_ends.size()));
+        continue;
+      end
+      span = out_ends[res-1] - out_ends[0];
+      for (int re = 0; re < res; re++) begin
+        if (re > 0 && out_ends[re] - out_ends[re-1] > step_max) step_max = out_ends[re] - out_ends[re-1];
+        if (out_ends[re] - apr_ends[re] > latency_max) latency_max = out_ends[re] - apr_ends[re];
+      end
+      $display("FIGURE rescore_cycles_per_re %.3f", real'(span) / real'(res - 1));
+      $display("FIGURE rescore_res %0d", res);
+      $display("FIGURE rescore_span_cycles %0d", span);
+      $display("FIGURE rescore_interval_max_cycles %0d", step_max);
+      $display("FIGURE rescore_first_beat_latency_cycles %0d",
+               scoreboard.first_beat_of_tag[tag] - ldpc.first_taken[tag]);
+      $display("FIGURE rescore_first_re_latency_cycles %0d", out_ends[0] - apr_ends[0]);
+      $display("FIGURE rescore_re_latency_max_cycles %0d", latency_max);
+      measured++;
+      if (span > longint'(TARGET_RESCORE_CYCLES) * longint'(res - 1))
+        fail($sformatf("rescore job 0x%02h took %0d cycles for %0d RE intervals (%.3f per RE), the target is %0d",
+                       tag, span, res - 1, real'(span) / real'(res - 1), TARGET_RESCORE_CYCLES));
+    end
+    if (measured == 0) fail("no rescore job was measured");
   endfunction
 
   function automatic void report();

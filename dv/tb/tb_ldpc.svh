@@ -9,6 +9,8 @@ typedef struct {
 
 typedef struct {
   int           phase;
+  int           tag;  // rescore job, set when the beat is queued
+  bit           re_end;  // last beat of its RE
   bit           last;
   logic [31:0]  keep;
   logic [255:0] data;
@@ -40,8 +42,10 @@ class tb_ldpc;
 
   // OUTPUT SEEN ON M_LLR
   bit done_tags[int];
-  longint first_out[int];
-  longint last_out[int];
+
+  // BEATS TAKEN BY JOB TAG
+  longint first_taken[int];
+  longint re_end_taken[int][$];
 
   function new(virtual tb_axis_if vif, virtual tb_axis_if llr_vif, virtual tb_sys_if sys, tb_source re);
     this.vif = vif;
@@ -136,8 +140,8 @@ class tb_ldpc;
     phase_base = beats_taken;
     re_base = re.beats_taken;
     done_tags.delete();
-    first_out.delete();
-    last_out.delete();
+    first_taken.delete();
+    re_end_taken.delete();
     foreach (jobs[i])
       if (jobs[i].phase == phase) begin
         phase_jobs.push_back(jobs[i]);
@@ -185,7 +189,12 @@ class tb_ldpc;
         end
       end
       decoding = 0;
-      for (int b = 0; b < job.beats; b++) queue.push_back(phase_beats[next++]);
+      for (int b = 0; b < job.beats; b++) begin
+        apr_beat_t beat = phase_beats[next++];
+        beat.tag = int'(job.tag);
+        beat.re_end = job.res > 0 && job.beats % job.res == 0 && (b + 1) % (job.beats / job.res) == 0;
+        queue.push_back(beat);
+      end
       pending--;
     end
   endtask
@@ -211,17 +220,15 @@ class tb_ldpc;
       @(posedge vif.clk);
 
       // M_LLR
-      if (sys.rst_n && llr_vif.tvalid && llr_vif.tready && llr_vif.tkeep != '0) begin
-        int tag = int'(llr_vif.tuser[7:0]);
-        if (!first_out.exists(tag)) first_out[tag] = sys.cycle;
-        last_out[tag] = sys.cycle;
-        if (llr_vif.tlast) done_tags[tag] = 1;
-      end
+      if (sys.rst_n && llr_vif.tvalid && llr_vif.tready && llr_vif.tkeep != '0 && llr_vif.tlast)
+        done_tags[int'(llr_vif.tuser[7:0])] = 1;
 
       // HANDSHAKE
       if (holding && vif.tvalid && vif.tready) begin
         holding = 0;
         beats_taken++;
+        if (!first_taken.exists(current.tag)) first_taken[current.tag] = sys.cycle;
+        if (current.re_end) re_end_taken[current.tag].push_back(sys.cycle);
       end
 
       // NEXT BEAT
@@ -237,27 +244,4 @@ class tb_ldpc;
       end else present();
     end
   endtask
-
-  // FIGURES
-  // Cycles per RE of each rescore job, from its first to its last m_llr beat.
-  function automatic void report_rate(int phase);
-    int measured = 0;
-    foreach (jobs[i]) begin
-      real cycles_per_re;
-      int tag = int'(jobs[i].tag);
-      if (jobs[i].phase != phase) continue;
-      if (!first_out.exists(tag) || jobs[i].res < 2) begin
-        fail($sformatf("rescore job 0x%02h left no output to measure", tag));
-        continue;
-      end
-      cycles_per_re = real'(last_out[tag] - first_out[tag]) / real'(jobs[i].res - 1);
-      $display("FIGURE rescore_cycles_per_re %.3f", cycles_per_re);
-      $display("FIGURE rescore_res %0d", jobs[i].res);
-      measured++;
-      if (cycles_per_re > CLOCK_MHZ / TARGET_MRES)
-        fail($sformatf("rescore job 0x%02h took %.3f cycles per RE, the target is one RE every 4 cycles", tag,
-                       cycles_per_re));
-    end
-    if (measured == 0) fail("no rescore job was measured");
-  endfunction
 endclass

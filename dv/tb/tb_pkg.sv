@@ -58,6 +58,7 @@ package tb_pkg;
   localparam int TARGET_LATENCY = 224;
   localparam int TARGET_CTX_PREP = 1024;
   localparam int TARGET_MATRIX_INTERVAL = 336;
+  localparam int TARGET_RESCORE_CYCLES = 2;  // per RE, 8 layers 64-QAM K = 8
 
   // BEATS AND JOBS
   typedef struct {

@@ -26,6 +26,8 @@ class tb_scoreboard;
   longint first_cycle;
   longint last_cycle;
   longint job_last_cycle[int];
+  longint re_end_of_tag[int][$];  // cycle of the last beat of each RE, by job tag
+  longint first_beat_of_tag[int];
   longint phase_beats;
   longint phase_res;
 
@@ -35,6 +37,8 @@ class tb_scoreboard;
     phase_res = 0;
     first_cycle = -1;
     job_last_cycle.delete();
+    re_end_of_tag.delete();
+    first_beat_of_tag.delete();
   endfunction
 
   function automatic string describe(llr_beat_t beat);
@@ -117,8 +121,10 @@ class tb_scoreboard;
     open_job = want.job;
     open_tag = want.user[7:0];
     if (want.last) job_last_cycle[want.job] = cycle;
+    if (!first_beat_of_tag.exists(int'(want.user[7:0]))) first_beat_of_tag[int'(want.user[7:0])] = cycle;
     if (want.re_end) begin
       res_checked++;
+      re_end_of_tag[int'(want.user[7:0])].push_back(cycle);
       if (measure_latency && re_source != null && !re_source.re_end_cycle.exists(phase_res))
         fail($sformatf("m_llr: %s left before its last s_re beat was taken", describe(want)));
       else if (measure_latency && re_source != null) begin
