@@ -6,7 +6,7 @@ TB_CASE_DIR := dv/tests/cases
 TB_CASES := random_mixed_a random_mixed_b random_k_sweep layers_back_to_back layers_modulations rank_deficient noise_zero \
   center_outside shared_bit single_layer_qpsk bank_reuse bank_reuse_short re_early_last re_early_last_split \
   re_late_last re_late_last_wide ch_early_last ch_late_last invalid_descriptor hard_reset soft_reset packing_gaps \
-  throughput throughput_full latency_resident llr_bias
+  throughput throughput_full latency_resident latency_configs latency_configs_gaps llr_bias
 TB_OWN_TESTS := regs status_wait soft_reset_hold flush_restart random_k_sweep_backpressure layers_back_to_back_backpressure \
   bank_reuse_short_backpressure re_early_last_split_backpressure
 TB_LONG_TESTS := throughput throughput_full
@@ -54,7 +54,7 @@ TB_EVERY_BUILD_TESTS := status_waits counters hard_reset_short irq_errors
 # known issue of the README.
 KNOWN_FAILING +=
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
-  soft_reset flush_restart latency_resident invalid_descriptor
+  soft_reset flush_restart latency_resident latency_configs invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \
   throughput_full
 TOP_TESTS_nolr ?= $(TB_SMOKE_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_REVIEW_TESTS) $(TB_NOLR_TESTS) $(TB_ITER_CASES) \

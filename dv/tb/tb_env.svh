@@ -22,6 +22,7 @@ class tb_env;
   bit extra_backpressure;
   bit check_apr_wait;  // STATUS must show a rescore job waiting on s_apr
   bit check_irq;  // every read of ERROR by the script also checks irq against the enables
+  bit uniform_latency;  // jobs after the first of a phase must each give one latency per beat count
   logic [31:0] irq_error_enable;
   job_cg job_coverage = new();
   real throughput_mres;
@@ -859,6 +860,49 @@ class tb_env;
     if (measured == 0) fail("no rescore job was measured");
   endfunction
 
+  // Job n of a phase is its push n, so every push of a latency case must be valid. With uniform_latency set,
+  // every job after the first of its phase must give all its REs one latency, the same for every job whose
+  // REs take as many m_llr beats. The first job is left out because its first REs meet an empty input.
+  function automatic void report_job_latency();
+    string modulations[4] = '{"QPSK", "16QAM", "64QAM", "256QAM"};
+    longint steady[int];  // by beats per RE
+    longint range_low[int];
+    longint range_high[int];
+    foreach (scoreboard.job_latency_count[key]) begin
+      int job_phase = key / 65536;
+      int job = key % 65536;
+      int position = 0;
+      int beats;
+      longint low = scoreboard.job_latency_min[key];
+      longint high = scoreboard.job_latency_max[key];
+      logic [31:0] cfg = '0;
+      foreach (tcase.pushes[i])
+        if (tcase.pushes[i].phase == job_phase) begin
+          if (position == job) cfg = tcase.pushes[i].cfg;
+          position++;
+        end
+      beats = job_bytes(cfg) > 32 ? 2 : 1;
+      $display({"FIGURE latency_job phase=%0d job=%0d layers=%0d ports=%0d modulation=%s k=%0d beats=%0d res=%0d ",
+                "min=%0d max=%0d mean=%.2f"}, job_phase, job, cfg[3:0], cfg[8:4], modulations[cfg[13:12]],
+               cfg[19:16], beats, scoreboard.job_latency_count[key], low, high,
+               real'(scoreboard.job_latency_sum[key]) / real'(scoreboard.job_latency_count[key]));
+      if (!range_low.exists(beats) || low < range_low[beats]) range_low[beats] = low;
+      if (!range_high.exists(beats) || high > range_high[beats]) range_high[beats] = high;
+      if (!uniform_latency || job == 0) continue;
+      if (low != high)
+        fail($sformatf("latency of job %0d of phase %0d runs from %0d to %0d cycles with REs back to back", job,
+                       job_phase, low, high));
+      if (!steady.exists(beats)) steady[beats] = high;
+      else if (low != steady[beats] || high != steady[beats])
+        fail($sformatf("latency of job %0d of phase %0d is %0d to %0d cycles, other jobs of %0d-beat REs take %0d",
+                       job, job_phase, low, high, beats, steady[beats]));
+    end
+    foreach (range_low[beats])
+      $display("FIGURE latency_range_cycles beats=%0d min=%0d max=%0d", beats, range_low[beats], range_high[beats]);
+    foreach (steady[beats]) $display("FIGURE latency_steady_cycles beats=%0d latency=%0d", beats, steady[beats]);
+    if (uniform_latency && steady.size() == 0) fail("no job after the first of its phase to compare latencies");
+  endfunction
+
   function automatic void report();
     if (tcase.measure == "latency") begin
       real mean = scoreboard.latency_count > 0 ? scoreboard.latency_sum / scoreboard.latency_count : 0.0;
@@ -872,6 +916,7 @@ class tb_env;
           fail($sformatf("s_ch took one matrix every %.1f cycles, the target is %0d", interval,
                          TARGET_MATRIX_INTERVAL));
       end
+      report_job_latency();
       if (scoreboard.latency_count == 0) fail("no RE latency was measured");
       if (scoreboard.latency_over > 0)
         fail($sformatf("%0d REs took more than %0d cycles, the longest %0d", scoreboard.latency_over,

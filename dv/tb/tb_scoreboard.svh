@@ -31,6 +31,13 @@ class tb_scoreboard;
   longint phase_beats;
   longint phase_res;
 
+  // LATENCY BY JOB
+  // Keyed by phase and job position, as phase * 65536 + job.
+  longint job_latency_min[int];
+  longint job_latency_max[int];
+  longint job_latency_sum[int];
+  longint job_latency_count[int];
+
   function automatic void expect_phase(tb_case source, int phase);
     source.llr_of_phase(phase, expected);
     phase_beats = 0;
@@ -133,9 +140,23 @@ class tb_scoreboard;
         latency_sum += real'(latency);
         if (latency > latency_max) latency_max = latency;
         if (latency > TARGET_LATENCY) latency_over++;
+        job_latency(want.phase * 65536 + want.job, latency);
       end
       phase_res++;
     end
+  endfunction
+
+  function automatic void job_latency(int key, longint latency);
+    if (!job_latency_count.exists(key)) begin
+      job_latency_min[key] = latency;
+      job_latency_max[key] = latency;
+      job_latency_sum[key] = 0;
+      job_latency_count[key] = 0;
+    end
+    if (latency < job_latency_min[key]) job_latency_min[key] = latency;
+    if (latency > job_latency_max[key]) job_latency_max[key] = latency;
+    job_latency_sum[key] += latency;
+    job_latency_count[key]++;
   endfunction
 
   // SOFT RESET RULES

@@ -27,6 +27,10 @@ class tb_tests;
       "prep_loaded": prep_loaded();
       "credits_full": credits_full();
       "irq_errors": irq_errors();
+      "latency_configs": begin
+        env.uniform_latency = 1;
+        script("latency_configs");
+      end
       "iter_status_wait": begin
         env.check_apr_wait = 1;
         script("iter_status_wait");
