@@ -118,7 +118,17 @@ egress, to the last beat of a two-beat RE taken        6          4
 total                                                  209        213
 =====================================================  =========  =======
 
-The requirement is 224 cycles. The worst RE latency measured end to end at 8 layers, 16 ports, 64-QAM and K = 8 is 218 cycles (``make test``, test ``top_full_latency_resident``, at 9e1ff3d). The difference to the table comes from the cycles in which an RE waits for its admission slot. The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
+The requirement is 224 cycles. The table is that of an RE of two m_llr beats. An RE of one beat (``L * Qm <= 32``) leaves with its first beat, so its last beat is taken one cycle earlier. An RE's last s_re beat may also wait in RE ingress for the RE's admission slot. That wait is 0 for an RE that finds ingress idle, and grows when REs arrive back to back, because ingress then takes each RE ahead of its slot. The RE path itself has the same latency for every layer count, K and modulation. Measured end to end over the 42 job shapes of ``latency_configs`` (1 to 8 layers with every modulation, K 1 to 8, and 1, 2, 7 and 16 ports), the latency depended on the job only through the beat count:
+
+========================  ===================  ===============  ========================================
+REs on s_re               One-beat REs         Two-beat REs     Make target (commit 94415cb)
+========================  ===================  ===============  ========================================
+back to back              217 (212 to 217 in   218              ``run-top_BUILD_latency_configs`` on
+                          the first job)                        every build
+with gaps                 212 to 217           213 to 218       ``run-top_full_latency_configs_gaps``
+========================  ===================  ===============  ========================================
+
+The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 

@@ -228,4 +228,4 @@ at the default swap cap of 16
 matrices, at the default swap cap of 16                  one every 336 cycles
 =======================================================  ========================
 
-Detection runs at one RE every 4 cycles whatever the job parameters, so the latency does not depend on layers, K, modulation or data.
+Detection runs at one RE every 4 cycles whatever the job parameters, and the RE path has one latency for every layer count, K, modulation and data. The latency of an RE as defined above still varies in two ways. An RE of one m_llr beat (``L * Qm <= 32``) ends one cycle earlier than an RE of two, because its last beat is its first. An RE whose last s_re beat is taken while earlier REs wait for admission waits for its own admission slot as well, so REs sent back to back take longer than an RE that finds the input idle.

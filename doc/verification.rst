@@ -90,6 +90,11 @@ flush_restart                          a stale input beat during the soft reset 
 packing_gaps                           one-layer QPSK and 8-layer 64-QAM packing with gaps on s_re
 throughput, throughput_full            sustained rate with channels streaming into alternate banks
 latency_resident                       latency of every RE with the context resident
+latency_configs                        latency of every RE of 42 jobs of one PRB and two symbols, REs back
+                                       to back: 1 to 8 layers with every modulation at K = 8, K 1 to 7 at 8
+                                       layers and 64-QAM, and three jobs on 1, 2 and 7 ports
+latency_configs_gaps                   the same jobs with a gap of 1 to 4 cycles before 60 % of the s_re
+                                       beats (both cases are written by ``dv/tests/latency_configs.py``)
 ``*_backpressure``                     the same case with heavy random backpressure on m_llr
 lll_cap                                cap-heavy channels that reach the cap of 16, and a cap of 255, with
                                        CNT_LLL_CAP and the ERROR bits checked
@@ -133,7 +138,8 @@ iter_status_apr_drop                   STATUS shows s_apr for the next rescore j
                                        still drops the beats after a late TLAST, and again once it has
                                        dropped them
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
-iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
+iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate, held to
+                                       2 cycles per RE
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
                                        whose metric differences reach 1,024 and more, with products below
                                        and above the 2^40 cut (the model fails the case if it falls short)
@@ -183,6 +189,16 @@ Measurements print ``FIGURE`` lines into the test logs. The README quotes them w
 
 A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds no test today. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
+Measured figures
+----------------
+
+A cycle count is taken at the rising edge at which a beat is taken, on both sides of a figure.
+
+* RE latency, in the cases with ``"measure": "latency"``: for every RE, from the cycle in which s_re takes the RE's second beat to the cycle in which m_llr takes its last beat. The testbench holds s_re until every context of the phase is READY, adds no random gaps of its own to s_re or s_ch and never holds m_llr. Every RE is held to 224 cycles. The test prints the worst and mean latency of the phase, the least, worst and mean latency of each job with its layers, ports, modulation, K and m_llr beats per RE, and the least and worst latency over all jobs for each beat count.
+* Latency by job shape (``latency_configs``): every job after the first of its phase must give one latency for all its REs, and that latency must be the same for every job whose REs take as many m_llr beats. The first job is left out, because its first REs find RE ingress empty and wait less than the REs behind them.
+* Rescore rate, in the cases with ``"measure": "rescore"``: for a rescore job of ``N`` REs, with ``e_i`` the cycle in which m_llr takes the last beat of rescored RE ``i``, the rate is ``(e_(N-1) - e_0) / (N - 1)`` cycles per RE. This is the mean interval between successive rescored REs over the whole job, without the first RE's latency. In ``iter_rate`` the decoder model sends the job's a priori LLRs once the store job's last beat has left m_llr, with no decoding time and no gaps, and m_llr is never held. The test fails when ``e_(N-1) - e_0`` is more than ``2 (N - 1)`` cycles. It also prints the longest interval between two successive rescored REs.
+* Rescore latency, printed only: from the first s_apr beat taken to the first m_llr beat of the rescore job, from the last a priori beat of its first RE to the last m_llr beat of that RE, and the worst of the latter over the job's REs.
+
 Feature coverage at the top level
 ---------------------------------
 
@@ -199,7 +215,8 @@ K 1 to 8                                 all           layers_modulations, rando
                                                        (full, noiter)
 Detection rate                           all           throughput_full (full), throughput (nolr, noiter), at 8 layers,
                                                        16 ports, 64-QAM and K = 8
-Latency with the context resident        all           latency_resident, packing_gaps, and the RE path timing
+Latency with the context resident        all           latency_resident, packing_gaps, latency_configs,
+                                                       latency_configs_gaps (full), and the RE path timing
                                                        contract of the unit checkers in every test
 Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
                                                        latency_resident
@@ -221,7 +238,7 @@ Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenera
 Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
                                                        contexts), the reduction monitor (full, noiter)
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
-                                                       iter_rate (held to 4 cycles per RE)
+                                                       iter_rate (held to 2 cycles per RE)
 Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (24 REs of
                                                        later jobs and a beat), iter_apr_held_credits (60 REs and a
                                                        beat, then every credit), iter_push_on_pop
@@ -274,7 +291,7 @@ These are not checked at the top level:
 * counters wrapping past 2^32;
 * CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
-* that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
+* the latencies of different jobs against each other while s_re has gaps. ``latency_configs_gaps`` holds each RE to 224 cycles and prints the figures, but the wait of an RE in RE ingress then depends on when it arrives, so only ``latency_configs``, with REs back to back, compares jobs;
 * a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
