@@ -26,8 +26,17 @@ class tb_scoreboard;
   longint first_cycle;
   longint last_cycle;
   longint job_last_cycle[int];
+  longint re_end_of_tag[int][$];  // cycle of the last beat of each RE, by job tag
+  longint first_beat_of_tag[int];
   longint phase_beats;
   longint phase_res;
+
+  // LATENCY BY JOB
+  // Keyed by phase and job position, as phase * 65536 + job.
+  longint job_latency_min[int];
+  longint job_latency_max[int];
+  longint job_latency_sum[int];
+  longint job_latency_count[int];
 
   function automatic void expect_phase(tb_case source, int phase);
     source.llr_of_phase(phase, expected);
@@ -35,6 +44,8 @@ class tb_scoreboard;
     phase_res = 0;
     first_cycle = -1;
     job_last_cycle.delete();
+    re_end_of_tag.delete();
+    first_beat_of_tag.delete();
   endfunction
 
   function automatic string describe(llr_beat_t beat);
@@ -117,8 +128,10 @@ class tb_scoreboard;
     open_job = want.job;
     open_tag = want.user[7:0];
     if (want.last) job_last_cycle[want.job] = cycle;
+    if (!first_beat_of_tag.exists(int'(want.user[7:0]))) first_beat_of_tag[int'(want.user[7:0])] = cycle;
     if (want.re_end) begin
       res_checked++;
+      re_end_of_tag[int'(want.user[7:0])].push_back(cycle);
       if (measure_latency && re_source != null && !re_source.re_end_cycle.exists(phase_res))
         fail($sformatf("m_llr: %s left before its last s_re beat was taken", describe(want)));
       else if (measure_latency && re_source != null) begin
@@ -127,9 +140,23 @@ class tb_scoreboard;
         latency_sum += real'(latency);
         if (latency > latency_max) latency_max = latency;
         if (latency > TARGET_LATENCY) latency_over++;
+        job_latency(want.phase * 65536 + want.job, latency);
       end
       phase_res++;
     end
+  endfunction
+
+  function automatic void job_latency(int key, longint latency);
+    if (!job_latency_count.exists(key)) begin
+      job_latency_min[key] = latency;
+      job_latency_max[key] = latency;
+      job_latency_sum[key] = 0;
+      job_latency_count[key] = 0;
+    end
+    if (latency < job_latency_min[key]) job_latency_min[key] = latency;
+    if (latency > job_latency_max[key]) job_latency_max[key] = latency;
+    job_latency_sum[key] += latency;
+    job_latency_count[key]++;
   endfunction
 
   // SOFT RESET RULES
