@@ -125,3 +125,59 @@ tb-verilator:
 	  > $(or $(BUILD_DIR),build)/tb/verilator/build.log 2>&1 \
 	  || { tail -n 30 $(or $(BUILD_DIR),build)/tb/verilator/build.log; exit 1; }
 	@echo "tb-verilator: built"
+
+# SEED SOAK
+# make soak runs every test of SOAK_TESTS (named BUILD_TEST, as in TOP_TESTS) once per seed of SOAK_SEEDS, with
+# the seed driving both the start state and the testbench's draws (gaps, backpressure, host delays, decoder
+# gaps). Each run leaves $(RESULTS_DIR)/soak_TEST_sSEED.pass or .fail and its log in
+# $(BUILD_DIR)/tests/soak_TEST_sSEED, and the summary in $(RESULTS_DIR)/soak_summary.txt fails on any run that
+# failed or left no result. The soak is not part of make test.
+SOAK_SEEDS ?= 2 3 4 5 6 7 8 9
+SOAK_TESTS ?= full_random_mixed_b full_random_k_sweep_backpressure full_layers_back_to_back_backpressure \
+  full_bank_reuse_short_backpressure full_re_early_last_split_backpressure full_ch_early_last full_ch_late_last \
+  full_re_late_last_wide full_soft_reset full_soft_reset_hold full_flush_restart full_hard_reset \
+  full_hard_reset_short full_irq_errors full_iter_apr_early_last full_iter_apr_late_last full_iter_status_held \
+  full_iter_window_wrap full_iter_soft_reset_store full_iter_hard_reset_store full_iter_push_on_pop \
+  full_credits_full full_prep_loaded nolr_layers_back_to_back_backpressure nolr_soft_reset_hold nolr_iter_soft_reset \
+  noiter_re_early_last_split noiter_soft_reset_hold noiter_credits_full noiter_lll_reset_prep
+SOAK_RUNS := $(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),soak_$(test)_s$(seed)))
+
+# $(call soak_build,TEST) and $(call soak_test,TEST) split BUILD_TEST
+soak_build = $(firstword $(subst _, ,$(1)))
+soak_test = $(patsubst $(call soak_build,$(1))_%,%,$(1))
+# $(call soak_case,TEST): the model's case that the test replays, if any
+soak_case = $(if $(filter $(call soak_test,$(1)),$(TB_CASE_TESTS)),$(call tb_case_out,$(call soak_build,$(1)))/$(call \
+  tb_case_of,$(call soak_test,$(1)))/host.txt)
+
+.PHONY: soak soak-start $(SOAK_RUNS:%=run-%)
+soak: $(SOAK_RUNS:%=run-%)
+	@[ -n "$(strip $(SOAK_RUNS))" ] || { echo "soak: SOAK_TESTS or SOAK_SEEDS is empty"; exit 1; }
+	@summary=$(RESULTS_DIR)/soak_summary.txt; passed=0; failed=0; missing=0; \
+	{ printf '%-48s %s\n' test "seeds: $(strip $(SOAK_SEEDS))"; \
+	for test in $(SOAK_TESTS); do \
+	  line=""; \
+	  for seed in $(SOAK_SEEDS); do \
+	    name=soak_$${test}_s$$seed; \
+	    if [ -f $(RESULTS_DIR)/$$name.pass ]; then passed=$$((passed + 1)); line="$$line ."; \
+	    elif [ -f $(RESULTS_DIR)/$$name.fail ]; then failed=$$((failed + 1)); line="$$line F$$seed"; \
+	    else missing=$$((missing + 1)); line="$$line ?$$seed"; fi; \
+	  done; \
+	  printf '%-48s%s\n' $$test "$$line"; \
+	done; \
+	echo "soak: $$passed passed, $$failed failed, $$missing without a result"; } > $$summary; \
+	grep -E ' [F?][0-9]' $$summary || true; tail -n 1 $$summary; \
+	[ $$failed -eq 0 ] && [ $$missing -eq 0 ]
+
+# Stale results of the listed runs go first, so that a run that never starts counts as missing.
+soak-start:
+	@mkdir -p $(RESULTS_DIR)
+	@rm -f $(foreach run,$(SOAK_RUNS),$(RESULTS_DIR)/$(run).pass $(RESULTS_DIR)/$(run).fail) \
+	  $(RESULTS_DIR)/soak_summary.txt
+
+# $(call soak_rules,TEST,SEED)
+define soak_rules
+run-soak_$(1)_s$(2): SEED = $(2)
+run-soak_$(1)_s$(2): $(call soak_case,$(1)) | soak-start
+	@$$(call tb_run,soak_$(1)_s$(2),$(call soak_build,$(1)),$(call soak_test,$(1)))
+endef
+$(foreach test,$(SOAK_TESTS),$(foreach seed,$(SOAK_SEEDS),$(eval $(call soak_rules,$(test),$(seed)))))
