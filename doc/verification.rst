@@ -121,6 +121,17 @@ iter_status_wait                       STATUS shows s_apr while the decoder hold
 iter_status_held                       STATUS shows m_llr for a detect job whose beats are held while a
                                        rescore job waits behind it, then s_apr once the rescore job is
                                        the oldest
+iter_status_second                     two store and rescore pairs, STATUS shows s_apr for each rescore
+                                       job once it is the oldest, the second after the first has left
+iter_status_apr_held                   STATUS shows s_apr while the oldest job, a rescore job, has its
+                                       output held on m_llr and waits for the rest of its a priori LLRs,
+                                       with one-beat and two-beat REs, and again once m_llr is released
+iter_status_apr_stalled                STATUS shows m_llr while the oldest job, a rescore job, has an
+                                       a priori beat presented that the block does not take because its
+                                       output is held, with one-beat and two-beat REs
+iter_status_apr_drop                   STATUS shows s_apr for the next rescore job while the a priori side
+                                       still drops the beats after a late TLAST, and again once it has
+                                       dropped them
 iter_apr_before_store                  a priori LLRs presented while the store job still detects
 iter_rate                              rescore rate at 8 layers, 64-QAM, K = 8, s_apr at full rate
 iter_wide_penalty                      store and rescore pairs over 1 to 8 layers and every modulation
@@ -131,11 +142,21 @@ iter_push_on_pop                       40 groups of a rescore job and three dete
                                        123 cycles, so the next rescore job is pushed within a few cycles
                                        of the head job's pop and exactly on it in several groups (the
                                        case is written by ``dv/tests/iter_push_on_pop.py``)
+iter_apr_held_credits                  a rescore job whose a priori LLRs are held until s_re has taken the 60
+                                       REs of the detect job behind it and the first beat of the next, and
+                                       then decoded for 400 cycles, with s_re required to be stalled with
+                                       every credit taken when the decoding time ends
 iter_hard_reset_store                  rst_n in the middle of a store job and then of a rescore job
 iter_soft_reset_store                  soft reset in the middle of a store and of a rescore with every
                                        input stalled
 lll_reset_prep                         rst_n and then a soft reset, each while a cap-heavy context is in
                                        preparation
+lll_zero_column                        zero channel columns at sigma^2 = 0 in 3, 4 and 8 layers, which end
+                                       DEGENERATE, then a clean job
+lll_swap_saturates                     four DFT-like channels on 16 ports whose next swap would saturate R,
+                                       which end with OVERFLOW, then a clean job (the cases of
+                                       ``lll_zero_column`` and ``lll_swap_saturates`` are written by
+                                       ``dv/tests/lll_given_channels.py``)
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -156,11 +177,11 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but the two carrier and base-throughput runs. The builds without reduction or without the iterative pass run the tests of what they change, ``status_waits``, ``counters``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. The list is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds no test today. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Feature coverage at the top level
 ---------------------------------
@@ -178,39 +199,42 @@ K 1 to 8                                 all           layers_modulations, rando
                                                        (full, noiter)
 Detection rate                           all           throughput_full (full), throughput (nolr, noiter), at 8 layers,
                                                        16 ports, 64-QAM and K = 8
-Latency with the context resident        all           latency_resident, packing_gaps (full)
+Latency with the context resident        all           latency_resident, packing_gaps, and the RE path timing
+                                                       contract of the unit checkers in every test
 Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
                                                        latency_resident
 LLR values, NR order and m_llr packing   all           every test, beat by beat against the model (tkeep, one or two
-                                                       beats per RE, tag, TLAST), packing_gaps (full)
+                                                       beats per RE, tag, TLAST), packing_gaps
 LLR rounding at a midpoint               all           llr_bias
-Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate, lll_corner (full,
-                                                       noiter)
+Two equal columns                        all           rank_deficient (full, nolr), lll_degenerate (full, noiter),
+                                                       lll_corner (full, noiter)
 Noise variance of zero                   all           noise_zero (full, nolr), lll_corner (full, noiter), iter_dr7
                                                        (full, nolr)
 SIC centers outside the bounds           all           center_outside (full, nolr), lll_corner (full, noiter)
 All survivors sharing a bit              all           shared_bit (full, nolr), lll_corner (full, noiter)
 Single-layer QPSK                        all           single_layer_qpsk (full, nolr), lll_corner (full, noiter)
-Layer counts back to back                all           random_mixed_a, layers_back_to_back (full);
-                                                       layers_back_to_back_backpressure (full, nolr), lll_corner
-                                                       (full, noiter)
+Layer counts back to back                all           random_mixed_a, layers_back_to_back_backpressure,
+                                                       layers_back_to_back (full), lll_corner (full, noiter)
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
-                                                       ctx_readback, irq_errors, and the reduction monitor in every
-                                                       test
+                                                       lll_zero_column, lll_swap_saturates, ctx_readback,
+                                                       irq_errors, and the reduction monitor in every test
+Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
+                                                       contexts), the reduction monitor (full, noiter)
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
-                                                       iter_rate (rate)
-Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (64 REs of
-                                                       later jobs), iter_push_on_pop
+                                                       iter_rate (held to 4 cycles per RE)
+Window order and held stores             full, nolr    iter_apr_before_store, iter_window_wrap, iter_dr8 (24 REs of
+                                                       later jobs and a beat), iter_apr_held_credits (60 REs and a
+                                                       beat, then every credit), iter_push_on_pop
 Erased and marked window entries         full, nolr    iter_truncated_store, iter_ch_error, iter_unwritten
 Rescore descriptor fields not used       full, nolr    counters (ports and K), iter_store_rescore (bank)
 Store and rescore pushes rejected        noiter        regs, counters, irq_errors
-Context ownership and bank reuse         all           bank_reuse_short, ctx_readback_busy, bank_reuse (full);
-                                                       iter_dr4 (full, nolr)
-s_re framing errors                      all           re_early_last, re_late_last_wide, irq_errors;
-                                                       re_early_last_split (full, noiter), re_late_last (full);
-                                                       iter_truncated_store (full, nolr)
-s_ch framing errors                      all           ch_early_last, irq_errors, ch_late_last (full, noiter);
-                                                       iter_ch_error (full, nolr)
+Context ownership and bank reuse         all           bank_reuse, bank_reuse_short, ctx_readback_busy; iter_dr4
+                                                       (full, nolr)
+s_re framing errors                      all           re_early_last, re_early_last_split, re_late_last,
+                                                       re_late_last_wide, irq_errors; iter_truncated_store (full,
+                                                       nolr)
+s_ch framing errors                      all           ch_early_last, ch_late_last, irq_errors; iter_ch_error (full,
+                                                       nolr)
 s_apr framing errors                     full, nolr    iter_apr_early_last, iter_apr_late_last, irq_errors
 Descriptor validation, rejected pushes   all           regs (every rule, TABLE_FULL, PUSH_BLOCKED), invalid_descriptor
 Register access rules                    all           regs (reset values, access types, strobes, SLVERR, W1C,
@@ -220,32 +244,39 @@ Counters                                 all           every test reads CNT_RE_O
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
                                                        and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
-                                                       nolr)
+                                                       nolr), iter_status_apr_held (code 3 with m_llr held, full,
+                                                       nolr), iter_status_apr_stalled and iter_status_apr_drop
+                                                       (codes 5 and 3, full, nolr), iter_status_second
+                                                       (code 3 for a second rescore job, full, nolr)
 irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
                                                        through it), hard_reset (full), lll_reset_prep (full, noiter);
                                                        iter_hard_reset_store (full, nolr)
-Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold, iter_soft_reset,
-                                                       iter_soft_reset_store (full, nolr), lll_reset_prep (full,
-                                                       noiter)
-Backpressure on m_llr                    all           random holds in most tests, the ``_backpressure`` tests (full);
-                                                       layers_back_to_back_backpressure (nolr), credits_full (full,
-                                                       noiter)
+Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold; iter_soft_reset
+                                                       (full, nolr), iter_soft_reset_store (full, nolr),
+                                                       lll_reset_prep (full, noiter)
+Backpressure on m_llr                    all           random holds in most tests, credits_full,
+                                                       layers_back_to_back_backpressure, the other ``_backpressure``
+                                                       tests (full)
 Context readback                         all           ctx_readback, ctx_readback_loads, ctx_readback_busy,
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
 
 ``status_waits`` failed on every build at commits ae9e8fd and 9a8bdc2. When the oldest job had taken all its input and its first beat was held on m_llr, STATUS showed the wait of the younger job behind it (1, s_ch) where the interface note gives 5 (m_llr). The register file now compares the seq that each input side reports on with the oldest job of the table, and the test passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``).
 
+``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well: with the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
+
 These are not checked at the top level:
 
-* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment), and that of a rescore job that is the oldest job and has its output held before it has taken all its a priori LLRs;
+* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
 * counters wrapping past 2^32;
-* CNT_RE_IN in a job with erased REs, because the interface note does not say whether an erased RE counts as admitted (the model refuses a case that reads CNT_RE_IN and has an s_re framing error);
+* CNT_RE_IN in a job with erased REs, which the interface note counts as admitted, because the model refuses a case that reads CNT_RE_IN and has an s_re framing error;
 * an ERROR event in the cycle of the write that clears it, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
-* heavy backpressure on the build without reduction beyond ``layers_back_to_back_backpressure``, since ``credits_full`` does not run there.
+* that the latency does not depend on layers, K, modulation or data. It is bounded by 224 cycles in ``latency_resident`` and ``packing_gaps`` and follows from the timing contract that the unit checkers assert, but no test compares the latencies of different jobs;
+* a priori LLRs held for exactly 64 REs of later jobs, the limit of the host rule, because a job holds a whole number of PRBs (``iter_apr_held_credits`` reaches 60 REs and a beat);
+* heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.
 
 Context readback
 ----------------
@@ -255,10 +286,10 @@ The model lays out a readback image of every context it prepares (``dv/model/tgl
 A case asks for readback in a ``readback`` list of its phase, and the model turns it into host commands (``dv/tb/tb_readback.svh`` runs them):
 
 * after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
-* s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read;
+* s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
-* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``);
+* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, or an s_apr beat presented and not taken) first waits until they are in effect, and then four reads 20 cycles apart must each give the code with the holds still in effect (``iter_status_apr_held``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 
@@ -347,7 +378,15 @@ Mutants
 * M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
 * M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
 
-Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``.
+
+The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. They take every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picks the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
+
+   python3 dv/mutants/draw.py \
+     --lines rtl/tgl_regs.sv:344-382,rtl/tgl_regs.sv:485-487,rtl/tgl_ingress.sv:164-183,rtl/tgl_ingress_apr.sv:199-200,rtl/tgl_egress.sv:413 \
+     --tests top_status_wait,top_status_waits,top_iter_status_held,top_iter_status_wait,top_iter_status_second
+
+Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s). The wait-code fix of 0a6629b rewrote the lines of M57 and M64, which then left the table for ``dv/mutants/retired.tsv``, and the other fourteen moved with their statements. No row is a known survivor today: ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
 
 Anchors
 -------
