@@ -174,8 +174,15 @@ soak: $(SOAK_RUNS:%=run-%)
 	grep -E ' [F?][0-9]' $$summary || true; tail -n 1 $$summary; \
 	[ $$failed -eq 0 ] && [ $$missing -eq 0 ]
 
-# Stale results of the listed runs go first, so that a run that never starts counts as missing.
+# $(call soak_known,TEST): TEST if its build lists it in TOP_TESTS_BUILD
+soak_known = $(if $(filter $(call soak_test,$(1)),$(TOP_TESTS_$(call soak_build,$(1)))),$(1))
+SOAK_UNKNOWN = $(strip $(foreach test,$(SOAK_TESTS),$(if $(call soak_known,$(test)),,$(test))))
+
+# A name that its build does not list stops the soak before any run, because it would otherwise fail for a
+# reason of its own or run a case that no build tests. Stale results of the listed runs go next, so that a
+# run that never starts counts as missing.
 soak-start:
+	@[ -z "$(SOAK_UNKNOWN)" ] || { echo "soak: not in the TOP_TESTS list of their build: $(SOAK_UNKNOWN)"; exit 1; }
 	@mkdir -p $(RESULTS_DIR)
 	@rm -f $(foreach run,$(SOAK_RUNS),$(RESULTS_DIR)/$(run).pass $(RESULTS_DIR)/$(run).fail) \
 	  $(RESULTS_DIR)/soak_summary.txt
