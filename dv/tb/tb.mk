@@ -187,9 +187,11 @@ soak-start:
 	@rm -f $(foreach run,$(SOAK_RUNS),$(RESULTS_DIR)/$(run).pass $(RESULTS_DIR)/$(run).fail) \
 	  $(RESULTS_DIR)/soak_summary.txt
 
+# The seed of a run is forced, because SEED given on the command line would otherwise run every seed of the
+# soak under the one value while the results keep their names.
 # $(call soak_rules,TEST,SEED)
 define soak_rules
-run-soak_$(1)_s$(2): SEED = $(2)
+run-soak_$(1)_s$(2): override SEED = $(2)
 run-soak_$(1)_s$(2): $(call soak_case,$(1)) | soak-start
 	@$$(call tb_run,soak_$(1)_s$(2),$(call soak_build,$(1)),$(call soak_test,$(1)))
 endef
