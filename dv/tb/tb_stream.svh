@@ -21,6 +21,7 @@ class tb_source;
   stream_beat_t current;
   int gap_left = -1;
   longint beats_taken;
+  int random_gap_cycles;  // idle cycles drawn on top of the case's own
   longint re_taken;
   longint re_end_cycle[longint];  // RE number in the phase to the cycle its last beat was taken
   longint tlast_cycles[$];
@@ -111,7 +112,11 @@ class tb_source;
       end
       if (gap_left < 0) begin
         gap_left = queue[0].gap;
-        if (use_gaps && $urandom_range(99) < gaps.gap_percent) gap_left += $urandom_range(1, gaps.gap_max);
+        if (use_gaps && $urandom_range(99) < gaps.gap_percent) begin
+          int extra = $urandom_range(1, gaps.gap_max);
+          gap_left += extra;
+          random_gap_cycles += extra;
+        end
       end
       if (gap_left > 0) begin
         gap_left--;

@@ -165,6 +165,8 @@ module tb_top;
     u_prep_timer.report(env.ch_matrix_period >= TARGET_MATRIX_INTERVAL);
     u_write_hold.report(tests.hold_figures);
     note($sformatf("sink: m_llr held for %0d cycles", env.sink.stall_cycles));
+    note($sformatf("sources: %0d random idle cycles on s_ch, %0d on s_re", env.ch.random_gap_cycles,
+                   env.re.random_gap_cycles));
     repeat (10) @(posedge clk);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, error_count);
