@@ -183,6 +183,25 @@ Measurements print ``FIGURE`` lines into the test logs. The README quotes them w
 
 A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds no test today. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
+Seed soak
+---------
+
+``make test`` runs every top-level test at seed 1. ``make soak`` runs a list of top-level tests (``SOAK_TESTS``, each named ``BUILD_TEST`` as in the test lists of ``dv/tb/tb.mk``) once for every seed of ``SOAK_SEEDS``. The seed sets both the random start state of the design and the draws of the testbench (stream gaps, sink holds, host delays and decoder gaps). The default list holds the random, backpressure, framing, reset, iterative-pass and load tests of the full build and a few tests of the two reduced builds, 30 tests in all, and the default seeds are 2 to 9. The soak is not part of ``make test`` or of CI, and a run that fails in it is not added to the test command.
+
+Each run leaves ``soak_BUILD_TEST_sSEED.pass`` or ``.fail`` in ``build/results`` and its log in ``build/tests``. The summary in ``build/results/soak_summary.txt`` has one row per test and one column per seed, and the target fails on any failed run and on any run that left no result. A name that is not in the test list of its own build stops the target before the first run. The seed of a run is the one in its name, even when ``SEED`` is given on the command line. Both lists can be cut on the command line::
+
+    make soak SOAK_TESTS="full_soft_reset nolr_soft_reset_hold" SOAK_SEEDS="2 3"
+
+Every test log ends with the cycles for which the sink held m_llr and the random idle cycles that the s_ch and s_re sources drew, so two seeds of one test can be compared. The seed does not change the stream gaps of ``random_mixed_b`` and ``credits_full``, whose case sets its own, nor of ``prep_loaded``, which runs without random gaps. In these three it changes the start state, the host delays and the sink holds.
+
+=====================  ============  ====  ======  ======  =======  ========
+Make target            Tests         Runs  Passed  Failed  Commit   Time
+=====================  ============  ====  ======  ======  =======  ========
+``soak``, seeds 2, 3   default (30)  60    60      0       74184b4  30 min
+=====================  ============  ====  ======  ======  =======  ========
+
+The runs went one at a time (``make -j1``) on an 8-core machine loaded by layout and synthesis runs. The two seeds gave different draw counts on s_ch and s_re in every test whose sources draw gaps. In ``ch_early_last``, ``ch_late_last`` and ``re_early_last_split`` (noiter) only the end cycle and those counts differed, and ``re_early_last_split`` ended in the same cycle under both seeds, because its stream gaps are absorbed while its contexts are prepared. Seeds 4 to 9 were not run.
+
 Feature coverage at the top level
 ---------------------------------
 
