@@ -966,9 +966,10 @@ class tb_env;
           position++;
         end
       beats = job_bytes(cfg) > 32 ? 2 : 1;
-      $display({"FIGURE latency_job phase=%0d job=%0d layers=%0d ports=%0d modulation=%s k=%0d beats=%0d res=%0d ",
-                "min=%0d max=%0d mean=%.2f"}, job_phase, job, cfg[3:0], cfg[8:4], modulations[cfg[13:12]],
-               cfg[19:16], beats, scoreboard.job_latency_count[key], low, high,
+      // Two calls, because a concatenated format string is printed as text by the simulator
+      $write("FIGURE latency_job phase=%0d job=%0d layers=%0d ports=%0d modulation=%s k=%0d ", job_phase, job,
+             cfg[3:0], cfg[8:4], modulations[cfg[13:12]], cfg[19:16]);
+      $display("beats=%0d res=%0d min=%0d max=%0d mean=%.2f", beats, scoreboard.job_latency_count[key], low, high,
                real'(scoreboard.job_latency_sum[key]) / real'(scoreboard.job_latency_count[key]));
       if (!range_low.exists(beats) || low < range_low[beats]) range_low[beats] = low;
       if (!range_high.exists(beats) || high > range_high[beats]) range_high[beats] = high;
