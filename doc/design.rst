@@ -275,7 +275,7 @@ The design is far above the flow's guide of 40,000 cells, so ``make pnr`` takes 
 Reset check
 ~~~~~~~~~~~
 
-Units with listed reset outputs also run their synthesized netlist from unknown values through reset, with every other input held low. The bench asserts ``rst_n``, or the resets that the unit's row names with their levels (the reduction engine's active-high ``reset`` in the Givens rotation, the swap loop, the final size reduction and the inverse square root). It checks the listed outputs in the last of 16 reset cycles and in 32 idle cycles after it. All 24 units that then had listed outputs left reset with them known in ``make pnr-reset-UNIT`` at commit 8816bd6. The four units with the engine's reset were first checked there, and the others had also passed in their layout runs. Since then the rows of ``llr``, ``llr_lr`` and ``regs`` list outputs too (26 units in all).
+Units with listed reset outputs also run their synthesized netlist from unknown values through reset, with every other input held low. The bench asserts ``rst_n``, or the resets that the unit's row names with their levels (the reduction engine's active-high ``reset`` in the Givens rotation, the swap loop, the final size reduction and the inverse square root). It checks the listed outputs in the last of 16 reset cycles and in 32 idle cycles after it. All 26 units with listed outputs left reset with them known in the release pass (``make pnr`` at 56e61b3).
 
 The bench has known gaps:
 
@@ -298,7 +298,6 @@ The block flow has these limits:
 * Synthesis takes no timing model for a box named by its parameters, so it assumes the pin timing of such a box, and only the routed parent is timed through it.
 * A parent reuses a block's layout without checking that it is newer than the block's RTL.
 * Whether a unit is laid out as a block follows from the rows of ``PNR_UNITS``, so a call with another unit list can leave a block without its abstract.
-* The steps that only a routed unit with blocks reaches (the box lists, the slack at the block pins and the proof with boxes) have run in the internal units of the QR array, each by ``make pnr-UNIT``, and not in one ``make pnr`` pass.
 
 Proofs and extraction
 ~~~~~~~~~~~~~~~~~~~~~
@@ -319,7 +318,9 @@ lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`
 
 ``lll_engine`` (``make pnr-lll_engine`` at ba14159) was synthesized with the three blocks as boxes to 44,053 cells, of which 8,963 are registers. At 20 % utilization, with the swap loop placed in the middle by a script, it stopped in global routing with 376,316 tracks short on 258,020 gcell edges. The router names the channel between the swap loop and the Q store, which 5,097 nets must cross over 4,594 tracks. A first run at 40 % utilization, where the macro placer put the loop 16 um from the die edge, was 1,010,060 tracks short after 9 of its 30 rounds and was stopped. The loop's 11,050 pins lie on all four sides in an order chosen by its own layout, while the engine's arrays drive both these pins and the engine's matrix ports. The loop's pins should therefore be placed from the engine's floorplan, by side and in bus order, and the Q store kept away from the loop.
 
-Both attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
+The release pass (``make pnr`` at 56e61b3) repeated the second attempt's floorplan under the 30 % shares. The engine was again synthesized to 44,053 cells, the clock tree repair left the unload path to ``out_data`` 988 ps short of setup at WC, and global routing stopped with 89,179 tracks short on 74,198 gcell edges after its 30 extra rounds, after 1,521 s of the flow. These are its best figures.
+
+The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
 
 QR array
 ~~~~~~~~
