@@ -9,11 +9,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 CASES = os.path.join(HERE, "cases")
 sys.path[:0] = [os.path.join(HERE, "..", "model"), os.path.join(HERE, "..", "model", "tests")]
 
-from lll_reference import inverse_sqrt  # noqa: E402
+from lll_reference import dft_channel, rotation_saturates  # noqa: E402
 from tgl_model import channel, lll, prep  # noqa: E402
 from tgl_model.constants import H_FRAC  # noqa: E402
 from tgl_model.detector import prepare_batch  # noqa: E402
-from tgl_model.fixed import rnd  # noqa: E402
 
 SWAP_SIGMA2 = 1e-3
 
@@ -51,29 +50,8 @@ def zero_column():
 
 
 # SWAPS THAT WOULD SATURATE
-# The first columns of the 16-point DFT times an upper-triangular matrix with large entries keep R near 27
-# above the diagonal, and rotating two such rows leaves the word. The loop must end with OVERFLOW there.
-def dft_channel(rng, layers):
-    dft = np.exp(-2j * np.pi * np.outer(np.arange(16), np.arange(layers)) / 16) / 4
-    upper = np.triu(27.0 * np.exp(2j * np.pi * rng.random((layers, layers))), 1)
-    upper += np.diag(rng.uniform(2.0, 12.0, layers))
-    h = dft @ upper
-    largest = max(np.abs(h.real).max(), np.abs(h.imag).max())
-    return h * min(1.0, 15.0 / largest)
-
-
-def rotation_saturates(r, d, k, n):
-    a, c = int(r[k - 1][k]), int(r[k][k])
-    w = inverse_sqrt(a * a + c * c)
-    cg = min(max(rnd(a * w, 14), -32768), 32767)
-    sg = min(max(rnd(c * w, 14), -32768), 32767)
-    pairs = [(int(r[k - 1][k]), int(r[k][k])), (int(r[k - 1][k - 1]), 0)]
-    pairs += [(int(r[k - 1][j]), int(r[k][j])) for j in range(k + 1, n)] + [(int(d[k - 1]), int(d[k]))]
-    values = [rnd(cg * x + sg * y, 14) for x, y in pairs] + [rnd(sg * x - cg * y, 14) for x, y in pairs]
-    return any(not -32768 <= value <= 32767 for value in values)
-
-
-# The loop must stop on a swap whose rotation leaves the word, not on a size reduction that overflows.
+# The loop must end with OVERFLOW on channels whose next swap leaves the word (``dft_channel``). It must stop
+# on a swap whose rotation leaves the word, not on a size reduction that overflows.
 def swap_overflows(h, layers):
     n = 2 * layers
     ctx = prepare_batch([channel.pad_channel(*channel.quantize(h))], [channel.quantize_sigma2(SWAP_SIGMA2)],

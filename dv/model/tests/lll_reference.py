@@ -1,3 +1,4 @@
+import numpy as np
 from reference import rnd, sat, usat
 
 from tgl_model.fixed import recip
@@ -143,3 +144,29 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
 
     status.update({"r": r, "q": q, "d": d, "recip": inv, "t": t, "tinv": ti})
     return status
+
+
+# CHANNELS WHOSE NEXT SWAP WOULD SATURATE
+def dft_channel(rng, layers):
+    """The first L columns of the unitary 16-point DFT times an upper-triangular matrix with large entries.
+
+    R then keeps entries near 27 above the diagonal, and rotating two such rows saturates.
+    """
+    dft = np.exp(-2j * np.pi * np.outer(np.arange(16), np.arange(layers)) / 16) / 4
+    upper = np.triu(27.0 * np.exp(2j * np.pi * rng.random((layers, layers))), 1)
+    upper += np.diag(rng.uniform(2.0, 12.0, layers))
+    h = dft @ upper
+    largest = max(np.abs(h.real).max(), np.abs(h.imag).max())
+    return h * min(1.0, 15.0 / largest)
+
+
+def rotation_saturates(r, d, k, n):
+    """Whether the swap of columns k-1 and k would saturate R or d, computed entry by entry."""
+    a, c = int(r[k - 1][k]), int(r[k][k])
+    w = inverse_sqrt(a * a + c * c)
+    cg = min(max(rnd(a * w, 14), -32768), 32767)
+    sg = min(max(rnd(c * w, 14), -32768), 32767)
+    pairs = [(int(r[k - 1][k]), int(r[k][k])), (int(r[k - 1][k - 1]), 0)]
+    pairs += [(int(r[k - 1][j]), int(r[k][j])) for j in range(k + 1, n)] + [(int(d[k - 1]), int(d[k]))]
+    values = [rnd(cg * x + sg * y, 14) for x, y in pairs] + [rnd(sg * x - cg * y, 14) for x, y in pairs]
+    return any(not -32768 <= v <= 32767 for v in values)

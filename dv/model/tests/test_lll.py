@@ -4,7 +4,7 @@ import os
 
 import numpy as np
 import pytest
-from lll_reference import inverse_sqrt, lll as reference_lll
+from lll_reference import dft_channel, inverse_sqrt, lll as reference_lll, rotation_saturates
 
 from tgl_model import channel, lll, prep, qrd
 from tgl_model.bounds import bounds
@@ -522,31 +522,6 @@ def test_equal_columns_final_group_overflow_leaves_lower_groups():
             assert size_holds(reduced["r"], j, n), j
             reduced_rows += not size_holds(after_loop["r"], j, n)
     assert cases >= 3 and reduced_rows > 0, (cases, reduced_rows)
-
-
-def dft_channel(rng, layers):
-    """The first L columns of the unitary 16-point DFT times an upper-triangular matrix with large entries.
-
-    R then keeps entries near 27 above the diagonal, and rotating two such rows saturates.
-    """
-    dft = np.exp(-2j * np.pi * np.outer(np.arange(16), np.arange(layers)) / 16) / 4
-    upper = np.triu(27.0 * np.exp(2j * np.pi * rng.random((layers, layers))), 1)
-    upper += np.diag(rng.uniform(2.0, 12.0, layers))
-    h = dft @ upper
-    largest = max(np.abs(h.real).max(), np.abs(h.imag).max())
-    return h * min(1.0, 15.0 / largest)
-
-
-def rotation_saturates(r, d, k, n):
-    """Whether the swap of columns k-1 and k would saturate R or d, computed entry by entry."""
-    a, c = int(r[k - 1][k]), int(r[k][k])
-    w = inverse_sqrt(a * a + c * c)
-    cg = min(max(rnd(a * w, 14), -32768), 32767)
-    sg = min(max(rnd(c * w, 14), -32768), 32767)
-    pairs = [(int(r[k - 1][k]), int(r[k][k])), (int(r[k - 1][k - 1]), 0)]
-    pairs += [(int(r[k - 1][j]), int(r[k][j])) for j in range(k + 1, n)] + [(int(d[k - 1]), int(d[k]))]
-    values = [rnd(cg * x + sg * y, 14) for x, y in pairs] + [rnd(sg * x - cg * y, 14) for x, y in pairs]
-    return any(not -32768 <= v <= 32767 for v in values)
 
 
 def test_swap_that_saturates_is_not_made():
