@@ -80,6 +80,13 @@ register:
   At the clearing edge the bit must stay set and ``irq`` must not drop, and a masked bit set in that
   cycle must leave ``irq`` falling. ``EVENT.JOB_DONE`` takes the same sweep, read back after each trial,
   with the edges measured for ERROR;
+* a push into a full table against the advance of the last client that frees the oldest entry. The
+  test first measures, from the count field of STATUS alone, the edge at which a push is counted and
+  the edge at which the freed slot shows (a read presented 2 edges after the push and 1 edge after the
+  advance is the first to show either). The push is then placed from two edges before to two edges
+  after the freeing edge. A push that would be counted at the freeing edge or before it must be rejected
+  with TABLE_FULL and leave the count and ``JOB_LAST`` unchanged, and one counted an edge later must be
+  accepted into the freed slot. No top-level test aims at that cycle;
 * CTRL in every phase: RESTART while running, draining and in the datapath reset, SOFT_RESET while
   draining, in the datapath reset and while flushing, and both bits in one write while running (a soft
   reset starts) and while flushing (the block restarts). A push in draining and in the datapath reset
@@ -93,6 +100,10 @@ and ``unit_regs`` failed on every one: a counter that saturates at its limit, a 
 set in the same cycle, a read that returns the data of a write presented with it, a counter that
 loses its event when another counter counts in the same cycle, RESTART acting while draining,
 SOFT_RESET acting while flushing, and a SOFT_RESET write that restarts the datapath reset count.
+With a full flag that also sees a slot freed in the same cycle, the push at the freeing edge was
+accepted and ``unit_regs`` failed on its ERROR, STATUS and ``JOB_LAST`` reads. The job table's bound
+assertion that compares the full flag with the count fails on that fault as well, so the test was also
+run with that comparison taken out of a copy of the checker, and it failed in the same three reads.
 In the same way, ``top_full_iter_apr_held_limit`` stopped at the cycle watchdog with the RE credits of
 the package lowered from 64 to 32 (the credits must be a power of two).
 
@@ -391,7 +402,6 @@ These are not checked at the top level:
 * counters wrapping past 2^32, which ``unit_regs`` checks with the counter register forced near its limit;
 * an ERROR event in the cycle of the write that clears it, which ``unit_regs`` checks, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * a push rejected in the cycle of an ERROR clear. The register file takes one write at a time. In a trial of ``unit_regs`` at 56e61b3 that was not kept, a clear presented before the push's response was taken two edges after the push, and both the rejection and the clear changed ERROR one edge after their write was taken, so the two cannot meet at the ports;
-* a push into a full table in the cycle a job leaves it, whose outcome the interface note gives, because no test aims at that cycle;
 * how many REs of later jobs s_re takes beyond 64 while a rescore job waits, because the interface note bounds only the detected REs. In probes of the full build at 56e61b3, a hold until 65 REs ended and holds until 68 and 72 REs stalled;
 * the latencies of different jobs against each other while s_re has gaps. ``latency_configs_gaps`` holds each RE to 224 cycles and prints the figures, but the wait of an RE in RE ingress then depends on when it arrives, so only ``latency_configs``, with REs back to back, compares jobs;
 * heavy random backpressure on the builds without reduction or without the iterative pass beyond ``layers_back_to_back_backpressure`` and ``credits_full``.

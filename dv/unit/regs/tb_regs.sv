@@ -711,6 +711,167 @@ module tb_regs;
   endtask
 
 
+  // PUSH INTO A FULL TABLE AGAINST A FREED SLOT
+  // The edge at which a push is counted and the edge at which a slot freed by the last client shows are both
+  // found from the count field of STATUS, so the full flag takes no part in the timing. The push is then moved
+  // from two edges before to two edges after the freeing edge.
+  int push_show;  // from the edge a push is presented to the first read presented that counts it
+  int free_show;  // from the edge an advance is sampled to the first read presented that shows the freed slot
+  int push_taken;  // from the edge a push is presented to the edge it is taken
+  int read_taken;
+
+  function automatic int table_count(input logic [31:0] status);
+    return int'((status & TGL_STATUS_COUNT_MASK) >> TGL_STATUS_COUNT_SHIFT);
+  endfunction
+
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input int presented, output int taken);
+    int accepted;
+    while (edge_count < presented - 2) @(negedge clk);
+    write_timed(addr, data, accepted);
+    taken = accepted - presented;
+  endtask
+
+  task automatic read_at(input logic [11:0] addr, input int presented, output int taken, output logic [31:0] data);
+    int accepted;
+    while (edge_count < presented - 2) @(negedge clk);
+    read_timed(addr, accepted, data);
+    taken = accepted - presented;
+  endtask
+
+  task automatic advance_at(input int client, input int sampled);
+    while (edge_count < sampled - 1) @(negedge clk);
+    advance[client] = 1'b1;
+    @(negedge clk);
+    advance[client] = 1'b0;
+  endtask
+
+  // The fill put job n in slot n + 1, behind the first job of the test.
+  task automatic expect_oldest(input string what, input int job_index);
+    wait_valid(2);
+    check({what, ": last client tag"}, 32'(client_tag[2]), 32'(8'(job_index)));
+    check({what, ": last client slot"}, 32'(client_slot[2]), 32'((job_index + 1) % DEPTH));
+  endtask
+
+  // Clients 0 and 1 must be ahead of client 2, which takes the fill from job oldest on.
+  task automatic push_against_free(input int oldest);
+    logic [31:0] status;
+    logic [31:0] last_job;
+    logic [1:0] resp;
+    int start_count;
+    int count;
+    int presented;
+    int advanced;
+    int write_taken;
+    int taken;
+
+    write_ok(TGL_ERROR, '1);
+    read(TGL_STATUS, status, resp);
+    start_count = table_count(status);
+
+    // PUSH TIMING
+    push_show = -1;
+    for (int delay = 0; delay <= 8 && push_show < 0; delay++) begin
+      read(TGL_STATUS, status, resp);
+      count = table_count(status);
+      @(negedge clk);
+      presented = edge_count + 4;
+      fork
+        write_at(TGL_JOB_PUSH, 32'd1, presented, write_taken);
+        read_at(TGL_STATUS, presented + delay, taken, status);
+      join
+      if (delay == 0) begin
+        push_taken = write_taken;
+        read_taken = taken;
+      end
+      check("push taken", 32'(write_taken), 32'(push_taken));
+      check("STATUS read taken", 32'(taken), 32'(read_taken));
+      if (table_count(status) == count + 1) push_show = delay;
+      else check($sformatf("count read %0d edges after a push", delay), 32'(table_count(status)), 32'(count));
+      read_expect("count after a push", TGL_STATUS, TGL_STATUS_COUNT_MASK, 32'(count + 1) << TGL_STATUS_COUNT_SHIFT);
+    end
+    if (push_show < 0) begin
+      $error("no STATUS read counted the push");
+      errors++;
+      return;
+    end
+
+    read(TGL_STATUS, status, resp);
+    for (int n = table_count(status); n < DEPTH; n++) write_ok(TGL_JOB_PUSH, 32'd1);
+    read_expect("STATUS full again", TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                TGL_STATUS_FULL | (32'(DEPTH) << TGL_STATUS_COUNT_SHIFT));
+    read_expect("ERROR while filling again", TGL_ERROR, '1, 32'd0);
+
+    // FREED SLOT TIMING
+    free_show = -1;
+    for (int delay = 0; delay <= 6 && free_show < 0; delay++) begin
+      expect_oldest("freed slot timing", oldest);
+      @(negedge clk);
+      advanced = edge_count + 4;
+      fork
+        advance_at(2, advanced);
+        read_at(TGL_STATUS, advanced + delay, taken, status);
+      join
+      oldest++;
+      check("STATUS read taken", 32'(taken), 32'(read_taken));
+      if (table_count(status) == DEPTH - 1) free_show = delay;
+      else check($sformatf("count read %0d edges after an advance", delay), 32'(table_count(status)), 32'(DEPTH));
+      read_expect("slot freed by the last client", TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                  32'(DEPTH - 1) << TGL_STATUS_COUNT_SHIFT);
+      write_ok(TGL_JOB_PUSH, 32'd1);
+      read_expect("freed slot taken again", TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                  TGL_STATUS_FULL | (32'(DEPTH) << TGL_STATUS_COUNT_SHIFT));
+    end
+    if (free_show < 0) begin
+      $error("no STATUS read showed the freed slot");
+      errors++;
+      return;
+    end
+    $display("Table timing: a push is counted %0d edges after it (taken %0d), a freed slot %0d after the advance",
+             push_show, push_taken, free_show);
+
+    // SWEEP
+    // At offset 0 the push is counted at the same edge as the freed slot, so it was decided while the table
+    // was still full.
+    for (int offset = -2; offset <= 2; offset++) begin
+      string what = $sformatf("push %0d edges from the freeing edge", offset);
+      read(TGL_JOB_LAST, last_job, resp);
+      expect_oldest(what, oldest);
+      @(negedge clk);
+      presented = edge_count + 8 + free_show;
+      advanced = presented + push_show - free_show - offset;
+      fork
+        write_at(TGL_JOB_PUSH, 32'd1, presented, write_taken);
+        advance_at(2, advanced);
+      join
+      oldest++;
+      check({what, ": push taken"}, 32'(write_taken), 32'(push_taken));
+      if (offset <= 0) begin
+        read_expect({what, ": ERROR"}, TGL_ERROR, '1, TGL_ERR_TABLE_FULL);
+        read_expect({what, ": STATUS"}, TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                    32'(DEPTH - 1) << TGL_STATUS_COUNT_SHIFT);
+        read_expect({what, ": JOB_LAST"}, TGL_JOB_LAST, '1, last_job);
+        write_ok(TGL_ERROR, '1);
+        read(TGL_STATUS, status, resp);
+        if (table_count(status) < DEPTH) write_ok(TGL_JOB_PUSH, 32'd1);
+      end else begin
+        read_expect({what, ": ERROR"}, TGL_ERROR, '1, 32'd0);
+        read_expect({what, ": STATUS"}, TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                    TGL_STATUS_FULL | (32'(DEPTH) << TGL_STATUS_COUNT_SHIFT));
+        read_expect({what, ": JOB_LAST"}, TGL_JOB_LAST, '1,
+                    TGL_JOB_LAST_VALID | ((last_job + 32'd1) & TGL_JOB_LAST_SLOT_MASK));
+      end
+      read_expect({what, ": full for the next trial"}, TGL_STATUS, TGL_STATUS_FULL, TGL_STATUS_FULL);
+    end
+
+    // FREE THE SLOTS AGAIN
+    for (int n = DEPTH; n > start_count; n--) begin
+      take(2, 8'(oldest), (oldest + 1) % DEPTH);
+      oldest++;
+    end
+    read_expect("ERROR after the sweep", TGL_ERROR, '1, 32'd0);
+  endtask
+
+
   // CTRL IN EVERY PHASE
   // SOFT_RESET acts only while running and RESTART only while flushing, and a push is rejected in every phase
   // of a soft reset. Counter and ERROR events held across the SOFT_RESET write are all kept.
@@ -940,6 +1101,12 @@ module tb_regs;
     read_expect("STATUS still full", TGL_STATUS, TGL_STATUS_FULL, TGL_STATUS_FULL);
     for (int n = 0; n < 10; n++) take(2, 8'(n), (n + 1) % DEPTH);
     read_expect("STATUS ten freed", TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
+                32'(DEPTH - 10) << TGL_STATUS_COUNT_SHIFT);
+
+    // FULL TABLE AGAINST A FREED SLOT
+    for (int n = 20; n < 40; n++) take(1, 8'(n), (n + 1) % DEPTH);
+    push_against_free(10);
+    read_expect("STATUS ten freed again", TGL_STATUS, TGL_STATUS_FULL | TGL_STATUS_COUNT_MASK,
                 32'(DEPTH - 10) << TGL_STATUS_COUNT_SHIFT);
 
     // COUNTERS AND INTERRUPT
