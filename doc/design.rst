@@ -331,7 +331,7 @@ All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time
 
 ``qrd`` (``make pnr-qrd`` at 90fe85d, with the boundary cell and the reciprocal laid out again as blocks up to M5 at the same commit) was synthesized with its 14 blocks as boxes to 32,378 cells, of which 8,309 are registers, and every box was matched to its row. At 30 % utilization the core is 510,164 um2, about 714 um square, for 153,618 um2 of cells and blocks. The clock tree repair left setup 168 ps short at WC by its estimate, at the ``unit_x`` pins of the units, which take the outputs of every other unit across the die. Global routing with the blocks under M7 was 1,475,731 tracks short in its first routes and 211 tracks short on 206 gcell edges after its 30 extra rounds. After the repair that follows it, the incremental routing left the die too crowded, all nets were routed anew, and the router stopped on its congestion limit after 1,481 s of the flow, so ``qrd`` has no figures. The router names the edge of the boundary cell (``u_boundary``), which 2,336 nets must cross over 1,943 tracks. The boundary cell is a macro 63 um square with 1,797 pins, and its direction and negate words reach every unit. The run also counted 2 % of the die over what detailed routing can fill, up to 154 % near (535.8, 308.9) um. Before a second attempt, the boundary cell should be given a larger die or a channel of its own, and the broadcast words a register stage or a placement of the units around their sources. Pins of the unit and boundary abstracts were reported without a timing arc, among them ``out_col[3]`` of units 0 to 2 and ``lag_second[0]`` of the boundary cell, so no path through these pins would be timed in the parent.
 
-The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and about twenty hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These are its best figures. Closing it needs a register stage of the reset near each unit and either a register stage on the broadcast words or a placement of the units around their sources, which changes the RTL of ``tgl_qrd``.
+The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and 40 hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These are its best figures. Closing it needs a register stage of the reset near each unit and either a register stage on the broadcast words or a placement of the units around their sources, which changes the RTL of ``tgl_qrd``.
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~
