@@ -284,13 +284,14 @@ Each run leaves ``soak_BUILD_TEST_sSEED.pass`` or ``.fail`` in ``build/results``
 
 Every test log ends with the cycles for which the sink held m_llr and the random idle cycles that the s_ch and s_re sources drew, so two seeds of one test can be compared. The seed does not change the stream gaps of ``random_mixed_b`` and ``credits_full``, whose case sets its own, nor of ``prep_loaded``, which runs without random gaps. In these three it changes the start state, the host delays and the sink holds.
 
-=====================  ============  ====  ======  ======  =======  ========
-Make target            Tests         Runs  Passed  Failed  Commit   Time
-=====================  ============  ====  ======  ======  =======  ========
-``soak``, seeds 2, 3   default (30)  60    60      0       74184b4  30 min
-=====================  ============  ====  ======  ======  =======  ========
+=======================  ============  ====  ======  ======  =======  ========
+Make target              Tests         Runs  Passed  Failed  Commit   Time
+=======================  ============  ====  ======  ======  =======  ========
+``soak``, seeds 2, 3     default (30)  60    60      0       74184b4  30 min
+``soak``, seeds 4 to 7   default (30)  120   120     0       64f5144  20 min
+=======================  ============  ====  ======  ======  =======  ========
 
-The runs went one at a time (``make -j1``) on an 8-core machine loaded by layout and synthesis runs. The two seeds gave different draw counts on s_ch and s_re in every test whose sources draw gaps. In ``ch_early_last``, ``ch_late_last`` and ``re_early_last_split`` (noiter) only the end cycle and those counts differed, and ``re_early_last_split`` ended in the same cycle under both seeds, because its stream gaps are absorbed while its contexts are prepared. Seeds 4 to 9 were not run.
+The runs of seeds 2 and 3 went one at a time (``make -j1``) and those of seeds 4 to 7 five at a time (``make -j5``), on an 8-core machine loaded by layout and synthesis runs. The two seeds gave different draw counts on s_ch and s_re in every test whose sources draw gaps. In ``ch_early_last``, ``ch_late_last`` and ``re_early_last_split`` (noiter) only the end cycle and those counts differed, and ``re_early_last_split`` ended in the same cycle under both seeds, because its stream gaps are absorbed while its contexts are prepared. Seeds 4 to 9 were not run.
 
 Feature coverage at the top level
 ---------------------------------
