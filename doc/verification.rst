@@ -190,6 +190,11 @@ iter_status_apr_held                   STATUS shows s_apr while the oldest job, 
 iter_status_apr_stalled                STATUS shows m_llr while the oldest job, a rescore job, has an
                                        a priori beat presented that the block does not take because its
                                        output is held, with one-beat and two-beat REs
+iter_status_held_apr_waiting           STATUS shows m_llr while the oldest job's beats are held and s_apr
+                                       is ready with no beat presented for a younger rescore job, first
+                                       behind its store job and then behind a detect job with a store
+                                       job after it, and s_apr once m_llr is released and the rescore job
+                                       is the oldest
 iter_status_apr_drop                   STATUS shows s_apr for the next rescore job while the a priori side
                                        still drops the beats after a late TLAST, and again once it has
                                        dropped them
@@ -361,8 +366,10 @@ STATUS                                   all           regs, soft_reset, flush_r
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
                                                        nolr), iter_status_apr_held (code 3 with m_llr held, full,
                                                        nolr), iter_status_apr_stalled and iter_status_apr_drop
-                                                       (codes 5 and 3, full, nolr), iter_status_second
-                                                       (code 3 for a second rescore job, full, nolr)
+                                                       (codes 5 and 3, full, nolr), iter_status_held_apr_waiting
+                                                       (code 5 with the a priori side waiting, then 3, full,
+                                                       nolr), iter_status_second (code 3 for a second rescore
+                                                       job, full, nolr)
 irq                                      all           every test (JOB_DONE), regs (DESC_INVALID, TABLE_FULL,
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
@@ -383,11 +390,12 @@ Context readback                         all           ctx_readback, ctx_readbac
 
 ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well. With the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
 
+``iter_status_held_apr_waiting`` passes on the full and nolr builds at seed 1 (``make run-top_BUILD_iter_status_held_apr_waiting``). The sink holds m_llr from the start of each phase, and the decoder model sends nothing until the store job has left m_llr, so ``s_apr_tready`` rises with ``s_apr_tvalid`` low once the rescore job is handed to the a priori side. That happens only after its store job has written its last entry, so the oldest job has taken all its input by then. Every read in that state gave 5, and once the jobs ahead of the rescore job had left, every read gave 3. The test was run on copies of the testbench top outside the repository that change the wait code a STATUS read returns while ``s_apr_tready`` is high and ``s_apr_tvalid`` low. With 5 read as 3 (the a priori side preferred over the held m_llr) both builds failed on every read of the first phase's held step, and with 3 read as 5 the full build failed on every read after m_llr was released. ``iter_status_held`` also failed on the first fault, but not at its held step. Its poll read 5 at cycle 3,922, when the ports no longer showed the a priori side waiting, and the test then stopped at its wait for 3. The holds are now checked at every edge of each read, and ``iter_status_apr_held``, ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` pass with that check on both builds.
+
 ``counters_framing`` passes on all three builds at 5c001bb (``make run-top_BUILD_counters_framing``). CNT_RE_IN counts the erasures of an early s_re TLAST as the interface note states, a lone first beat included, and none of the beats that a late TLAST drops. On the full and nolr builds it also counts no RE of a rescore job whose s_apr packet ended early. In a copy of the case's host script that expects CNT_RE_IN without the erasures, the full build failed on the first read of the counter.
 
 These are not checked at the top level:
 
-* the wait code while the a priori side already waits for a younger rescore job and the oldest job's beats are held on m_llr (``iter_status_held`` reads 5 there, but does not show that the a priori side was waiting at that moment);
 * counters wrapping past 2^32, which ``unit_regs`` checks with the counter register forced near its limit;
 * an ERROR event in the cycle of the write that clears it, which ``unit_regs`` checks, and a context released and claimed in neighbouring cycles, because no test aims at those cycles;
 * a push rejected in the cycle of an ERROR clear. The register file takes one write at a time. In a trial of ``unit_regs`` at 56e61b3 that was not kept, a clear presented before the push's response was taken two edges after the push, and both the rejection and the clear changed ERROR one edge after their write was taken, so the two cannot meet at the ports;
@@ -407,7 +415,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
-* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, or an s_apr beat presented and not taken) first waits until they are in effect, and then four reads 20 cycles apart must each give the code with the holds still in effect (``iter_status_apr_held``);
+* a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, an s_apr beat presented and not taken, or ``s_apr_tready`` high with no beat presented) first waits until they are in effect, and then four reads 20 cycles apart must each give the code, with the holds in effect at every edge from the start of each read to its data (``iter_status_apr_held``, ``iter_status_held_apr_waiting``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
 * after the phase every context it used must read FREE.
 

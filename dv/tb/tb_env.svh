@@ -441,17 +441,19 @@ class tb_env;
   // WAIT STATUS
   // Polls STATUS until the oldest job waits on the given stream or resource, and with steady set requires the
   // next reads to agree, for a wait that the script holds. With holds named (1 a beat held on m_llr, 2 s_apr
-  // stopped at its hold target, 4 an s_apr beat presented and not taken), the step first waits until they are
-  // in effect, and then every one of four reads 20 cycles apart must give the code, with the holds still in
-  // effect after it.
+  // stopped at its hold target, 4 an s_apr beat presented and not taken, 8 s_apr ready with no beat presented),
+  // the step first waits until they are in effect, and then every one of four reads 20 cycles apart must give
+  // the code, with the holds in effect at every edge from the start of the read to its data.
   localparam int HeldLlr = 1;
   localparam int HeldApr = 2;
   localparam int HeldAprStalled = 4;
+  localparam int HeldAprWaiting = 8;
 
   function automatic bit holds_in_effect(int held);
     if ((held & HeldLlr) != 0 && !(sink.hold_forced && llr_vif.tvalid && !llr_vif.tready)) return 0;
     if ((held & HeldApr) != 0 && !readback.hold_reached(2)) return 0;
     if ((held & HeldAprStalled) != 0 && !(ldpc.holding && apr_vif.tvalid && !apr_vif.tready)) return 0;
+    if ((held & HeldAprWaiting) != 0 && !(!ldpc.holding && !apr_vif.tvalid && apr_vif.tready)) return 0;
     return 1;
   endfunction
 
@@ -460,6 +462,7 @@ class tb_env;
     if ((held & HeldLlr) != 0) names = {names, " m_llr"};
     if ((held & HeldApr) != 0) names = {names, " s_apr"};
     if ((held & HeldAprStalled) != 0) names = {names, " s_apr stalled"};
+    if ((held & HeldAprWaiting) != 0) names = {names, " s_apr waiting"};
     return names;
   endfunction
 
@@ -477,11 +480,23 @@ class tb_env;
       note($sformatf("holds%s in effect at cycle %0d, %0d s_apr beats of the phase taken", hold_names(held),
                      sys.cycle, ldpc.beats_taken - ldpc.phase_base));
       repeat (4) begin
+        bit read_done = 0;
+        longint released = -1;
         repeat (20) @(posedge sys.clk);
-        host.status(status);
-        if (!holds_in_effect(held))
-          fail($sformatf("holds%s released around the STATUS read at cycle %0d", hold_names(held),
-                         host.last_r_cycle));
+        fork
+          begin
+            host.status(status);
+            read_done = 1;
+          end
+          while (!read_done) begin
+            if (released < 0 && !holds_in_effect(held)) released = sys.cycle;
+            @(posedge sys.clk);
+          end
+        join
+        if (released < 0 && !holds_in_effect(held)) released = sys.cycle;
+        if (released >= 0)
+          fail($sformatf("holds%s not in effect at cycle %0d, during the STATUS read whose data came at cycle %0d",
+                         hold_names(held), released, host.last_r_cycle));
         if (int'(status[6:4]) != wanted)
           fail($sformatf("STATUS 0x%08h waits on %0d at cycle %0d with holds%s, expected %0d", status, status[6:4],
                          host.last_r_cycle, hold_names(held), wanted));

@@ -15,9 +15,9 @@ RACE_PAIRS = (((FIELD_Q, 0), (FIELD_ROT, 16)), ((FIELD_TREE, 15), (FIELD_Q, 255)
 STREAM_NAMES = {"s_ch": "CH", "s_re": "RE", "s_apr": "APR"}
 # STATUS[6:4], what the oldest job waits on
 WAITS = {"nothing": 0, "s_ch": 1, "s_re": 2, "s_apr": 3, "context": 4, "m_llr": 5}
-# What a status step requires at every read: a beat held on m_llr, s_apr stopped at its hold target, or an
-# s_apr beat presented and not taken
-HELD = {"m_llr": 1, "s_apr": 2, "s_apr_stalled": 4}
+# What a status step requires at every read: a beat held on m_llr, s_apr stopped at its hold target, an
+# s_apr beat presented and not taken, or s_apr ready with no beat presented
+HELD = {"m_llr": 1, "s_apr": 2, "s_apr_stalled": 4, "s_apr_waiting": 8}
 
 
 def ctx_addr(bank, prb, field=0, word=0):
