@@ -681,7 +681,7 @@ module tb_regs;
   // EVENT.JOB_DONE takes the same rule as ERROR, and its set and clear edges are taken from the ERROR calibration.
   task automatic job_done_against_clear(input int offset);
     int presented;
-    int accepted;
+    int taken;
     int event_edge;
     write_ok(TGL_EVENT, '1);
     @(negedge clk);
@@ -694,10 +694,7 @@ module tb_regs;
     presented = edge_count + 4;
     event_edge = presented + clear_delay - set_delay + offset;
     fork
-      begin
-        while (edge_count < presented - 2) @(negedge clk);
-        write_timed(TGL_EVENT, TGL_EVT_JOB_DONE, accepted);
-      end
+      write_at(TGL_EVENT, TGL_EVT_JOB_DONE, presented, taken);
       begin
         while (edge_count < event_edge - 1) @(negedge clk);
         evt.job_done = 1'b1;
