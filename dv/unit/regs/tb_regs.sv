@@ -367,14 +367,12 @@ module tb_regs;
   task automatic write_with_events(input logic [11:0] addr, input logic [31:0] data, input logic [11:0] events,
                                    input int offset, output int presented, output int accepted);
     int event_edge;
+    int taken;
     @(negedge clk);
     presented = edge_count + 4;
     event_edge = presented + offset;
     fork
-      begin
-        while (edge_count < presented - 2) @(negedge clk);
-        write_timed(addr, data, accepted);
-      end
+      write_at(addr, data, presented, taken);
       begin
         while (edge_count < event_edge - 1) @(negedge clk);
         drive_error_events(events, 1'b1);
@@ -382,6 +380,7 @@ module tb_regs;
         drive_error_events(events, 1'b0);
       end
     join
+    accepted = presented + taken;
     repeat (4) @(negedge clk);
   endtask
 
