@@ -3,8 +3,8 @@
 
 Code is compared without comments and whitespace, so a re-wrapped or realigned statement is followed.
 A text that occurs several times in a file keeps its rank among the occurrences it had at the base
-revision. A mutant row whose text is gone from every RTL file retires. Anything else that cannot be
-placed stops the script before it writes a file.
+revision. A reference that cannot be placed, a mutant row whose text is gone from every RTL file
+included, stops the script before it writes a file.
 """
 
 import argparse
@@ -15,7 +15,6 @@ import sys
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
-RETIRED = Path("dv/mutants/retired.tsv")
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
 KNOWN_MISSES = Path("dv/coverage/known_misses.txt")
 EXCLUSION = r"(?P<path>\S+)(?P<sep>\s+)(?P<first>\d+)(?:-(?P<last>\d+))?(?P<rest>\s.*)"
@@ -107,12 +106,13 @@ def place_row(tree, row):
     now_index = now.start_of(number, old) if now else None
     if now_index is not None and (base_index is None or tree.find(path, needle, base_index) == now_index):
         return row, "kept"
+    # A row whose text is gone is placed by hand on the line that now does its job, so it is never dropped.
     hit = tree.find(path, needle, base_index)
     if hit is None:
         others = [other for other in map(str, sorted(Path("rtl").rglob("*.sv"))) if other != path]
         if any(tree.files(other)[0].hits(needle) for other in others):
             raise PlaceError(f"text left {path} for another RTL file")
-        return row, "gone"
+        raise PlaceError("text gone from every RTL file, place the row by hand")
 
     # The anchor is the line that holds the edit, and the old text is the statement's part on that line.
     where = now.where[hit:hit + len(needle)]
@@ -171,13 +171,13 @@ def move_references(tree, listing, pattern, problems):
     return out, moved
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--base", default="HEAD", help="git revision at which every anchor held")
     parser.add_argument("--check", action="store_true", help="change no file, and fail if an anchor must move")
-    args = parser.parse_args()
+    args = parser.parse_args(argv)
     tree = Tree(args.base)
-    problems, kept, gone, moved = [], [], [], []
+    problems, kept, moved = [], [], []
 
     lines = TABLE.read_text().splitlines()
     comments = [line for line in lines if line.startswith("#")]
@@ -187,19 +187,15 @@ def main():
         try:
             placed, outcome = place_row(tree, row)
         except PlaceError as error:
-            problems.append(f"{row['id']} {row['file']}:{row['line']}: {error}")
+            problems.append(f"{row['id']} {row['file']}:{row['line']}: {error}, old text: {row['old']}")
             placed, outcome = row, "kept"
-        if outcome == "gone":
-            gone.append(row)
-            print(f"retired {row['id']} {row['file']}:{row['line']}: text gone from every RTL file")
-            continue
         if outcome == "moved":
             moved.append(row)
             print(f"moved {row['id']} {row['file']}:{row['line']} -> {placed['line']}")
         kept.append(placed)
     exclusions, excluded_moves = move_references(tree, EXCLUSIONS, EXCLUSION, problems)
     misses, miss_moves = move_references(tree, KNOWN_MISSES, KNOWN_MISS, problems)
-    print(f"{len(moved)} rows moved, {len(gone)} retired, {len(kept)} live, "
+    print(f"{len(moved)} rows moved, {len(kept)} live, "
           f"{excluded_moves} exclusions and {miss_moves} known misses moved")
 
     for problem in problems:
@@ -208,16 +204,13 @@ def main():
         print("no file was changed", file=sys.stderr)
         return 1
     if args.check:
-        if moved or gone or excluded_moves or miss_moves:
+        if moved or excluded_moves or miss_moves:
             print("anchors are stale: run make reanchor", file=sys.stderr)
             return 1
         return 0
 
     table = comments + ["\t".join(columns)] + ["\t".join(row[name] for name in columns) for row in kept]
     TABLE.write_text("\n".join(table) + "\n")
-    if gone:
-        with RETIRED.open("a") as retired:
-            retired.writelines("\t".join([row[name] for name in columns] + ["line gone"]) + "\n" for row in gone)
     EXCLUSIONS.write_text("\n".join(exclusions) + "\n")
     KNOWN_MISSES.write_text("\n".join(misses) + "\n")
     return 0
