@@ -150,6 +150,8 @@ def prove(row, folder, args):
     if template.suffix == ".sby":
         log.write_text(stdout)
     title = template.read_text().splitlines()[0].split("proof:", 1)[1].strip()
+    if kind == "bounded" and not title.startswith("bounded"):
+        title += " (bounded, a task runs in bmc mode)"
 
     # A state-matched proof must end with every $equiv cell proved, and there must be some.
     if template.suffix == ".ys":
@@ -202,7 +204,9 @@ def run_row(row, args):
         if outcome in ("killed", "no-build"):
             break
     if outcome == "survived":
+        start = time.monotonic()
         proof = prove(row, folder, args)
+        elapsed += time.monotonic() - start
         if proof:
             outcome, evidence = proof
     return row, outcome, test, evidence, elapsed
@@ -213,7 +217,7 @@ def classify(outcomes, waivers, known):
     classes = {}
     for row_id, outcome in outcomes.items():
         if outcome in ("killed", "equivalent"):
-            classes[row_id] = "killed" if outcome == "killed" else "equivalent"
+            classes[row_id] = outcome
         elif outcome in SURVIVED and row_id in waivers:
             classes[row_id] = "waived"
         elif outcome in SURVIVED and row_id in known:

@@ -186,6 +186,22 @@ def test_clean_selection_passes(project):
     ]
 
 
+@pytest.mark.parametrize("row_id", ["M07", "M09", "M10", "M11"])
+def test_row_not_killed_fails_alone(project, row_id):
+    assert run_flow(project, "--only", "M01", row_id, waivers="clean_waivers.tsv") == 1
+    summary = (project / "build/mutants/summary.txt").read_text().splitlines()
+    assert summary == [
+        "mutants: 2 of 11 rows, 1 killed, 0 proved equivalent, 0 waived, 0 known survivors, 1 not killed",
+        f"mutants: not killed: {row_id}",
+    ]
+
+
+def test_bounded_proof_with_a_waiver(project):
+    write_listing(project / "bounded_waiver.tsv", ["M07"])
+    assert run_flow(project, "--only", "M07", waivers="bounded_waiver.tsv") == 0
+    assert read_results(project) == {"M07": ("bounded", "waived")}
+
+
 def test_waiver_limit_is_a_setting(project):
     write_listing(project / "three_waivers.tsv", ["M02", "M03", "M04"])
     assert run_flow(project, "--only", "M02", "M03", "M04", waivers="three_waivers.tsv") == 1
