@@ -508,22 +508,104 @@ The two proofs that read egress, egress and order, were run again at e120b6b, af
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and runs the row's test, which must fail. These rows are deliberate test bugs and never touch the product RTL. A row whose test survives is run against its equivalence proof in ``dv/mutants/equiv`` when it has one (``make mutant-proofs`` runs the proofs alone):
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row is a one-line fault with its id, the tests that must catch it, its file and line, its logic class (control or data), the operator from the fixed list, and the old and new texts. ``make mutants`` (``dv/mutants/run.py``) applies each row to a copy of ``rtl/`` of its own in the build folder, so the product RTL never carries a fault. A row runs in three steps:
 
-* M31, where stage 3 of the reduction loop keeps its valid bit through a flush, is proved equal in two steps with the loop's arithmetic results cut to shared free inputs. PDR proves on the original loop that stage 2 is empty at every flush, and a miter that assumes this proves the outputs equal, for resets of at least two cycles. The loop's input rules from the engine are assumed there and asserted only in simulation.
-* M32, an out-of-range part-select of the inverse square root's valid pipe, is proved equal to the original by an induction over the matched registers (unbounded).
-* M37, a tree-load flag of the context store kept out of reset, is proved equal by a miter with k-induction, with the RAMs left empty and the load schedule a shared free input, for resets of at least two cycles (the interface's minimum).
-* M40, a start flag of the QR boundary reset to 1, is proved equal for the whole QR array by a bounded miter of 36 cycles from reset, with the CORDIC engines empty and the directions free values. The bound is argued in the proof file, not proved.
+1. The row's tests run in their listed order on the copy, and the first one that fails on a check kills the row. A test that does not build, misses its case files, stops on a setup error, reaches the wall-clock limit or fails without a check message does not kill it, and neither does a row whose old text is not on its line.
+2. A row that survives its tests runs its equivalence proof from ``dv/mutants/equiv`` when it has one. Only an unbounded proof whose tasks all pass, the cover task included, proves the row equivalent. A passing proof with a bound is reported as bounded and leaves the row a survivor, and a proof that fails, times out or ends undecided leaves the row not killed.
+3. A survivor without an unbounded proof is waived when ``dv/mutants/waivers.tsv`` gives its reason, and a known survivor when ``dv/mutants/survivors.tsv`` does. Any other survivor is not killed.
 
-Rows whose line is rewritten leave the table for ``dv/mutants/retired.tsv``, and later draws add rows (``dv/mutants/draw.py`` only appends). M45, on a partial product of rescoring, is killed by ``top_iter_wide_penalty``.
+Every row therefore ends in one class:
 
-The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. They take every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picks the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
+=================  ============================================  =================================================
+Class              Outcome                                       Effect on the run
+=================  ============================================  =================================================
+killed             a test failed on a check                      none
+proved equivalent  an unbounded proof passed                     none
+waived             a survivor with a reason in waivers.tsv       none, but the run fails above two in the table
+known survivor     a survivor with a reason in survivors.tsv     none, and the README lists it as a known issue
+not killed         any other outcome                             the run fails
+=================  ============================================  =================================================
+
+Every row that survives its tests needs a test that kills it or an unbounded proof by a tool. At most two rows of the table may be waived (``MUTANT_MAX_WAIVED = 2``). The run also fails on a waiver or known survivor that gives no reason, that names no row of the table, or whose row was killed or proved, so a stale entry cannot stay behind. A fault is never redrawn or rewritten to lose a survivor, and every rewrite is listed below.
+
+The run writes one line per row to ``build/mutants/results.tsv`` (outcome, class, the test that decided it, seconds and the evidence) and prints the counts by class, which it also writes to ``build/mutants/summary.txt``. The first line counts the rows killed, proved equivalent, waived, known survivors and not killed, and the lines after it give the ids of every class but killed. ``make mutants MUTANTS="M08 M43"`` runs only the rows named, and the counts then say how many of the table's rows ran. ``make mutant-proofs`` runs the proofs alone and fails unless every selected proof shows its row equivalent without a bound. ``.ci/run`` runs the whole table whatever the environment selects and prints the counts, and it fails when they are missing. ``dv/mutants/results.tsv`` is the committed copy of a run of the whole table.
+
+Results
+~~~~~~~
+
+.. RESULT: table of the counts by class (killed, proved equivalent, waived, known survivors, not killed) from make mutants on the whole table, with its commit, and the ids of every class but killed, M08 and M43 included
+
+Proofs
+~~~~~~
+
+The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RTL and the mutated copy, and the first line of each says whether it is bounded or unbounded.
+
+* M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The loop's arithmetic results are cut to shared free inputs, and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves the outputs equal. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. The proof is unbounded.
+* M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
+* M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved.
+* M40 gives the start flag of the QR boundary a reset value of 1. ``M40.sby`` as committed at b1b6418 is a miter of the whole QR array with the CORDIC engines empty and the boundary directions cut, checked by abc bmc3 to 36 cycles from reset. The bound is argued in the proof file, not proved. Every results file committed since 5f018f7 lists the row as equivalent, which the flow no longer does for a bounded proof.
+
+  .. RESULT: M40's evidence at the final run, its proof and whether it is bounded, or its class if it has no unbounded proof
+
+* M10 gives ``pend_ready`` of RE ingress a reset value of 1 and survives its tests. It has been waived since 1fea3be on an argument in ``waivers.tsv``, which says that no equivalence proof was run.
+
+  .. RESULT: M10's evidence at the final run, its proof and its kind, or the waiver that stands
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+The rows were drawn in five steps. ``dv/mutants/draw.py`` only appends rows, each with the id after the highest in the table, and no draw has replaced a row in place.
+
+=======  ==============  ==============================================================================
+Commit   Rows            Drawn from
+=======  ==============  ==============================================================================
+0f915d0  M01 to M30      the units written then, 15 control and 15 data lines at random, before any run
+cbf2bd6  M31 to M42      the reduction, the bounds and the units whose RTL had been rewritten
+a14985d  M43 to M47      the iterative pass and egress
+b1b6418  M48 and M49     the iterative pass
+98683eb  M50 to M65      every candidate line of the STATUS wait code at 9e1ff3d
+=======  ==============  ==============================================================================
+
+One fault was rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d). The old and new texts of every other row are those of its draw.
+
+Three rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run since.
+
+The waivers of M08 and M10 in ``waivers.tsv`` at 1fea3be are not the reasons that the run wrote into ``results.tsv`` in the same commit, so both were reworded between the run and the commit. The run's reason for M10 said that the waiver rested on the tests alone and should be revisited with a sequential proof, and the committed one argues that the fault cannot reach an output. M10's reason has not changed since, and M08's was dropped in 761f3c2, after its row had left the table.
+
+Every other change of a row is a move of its line with its texts unchanged. The moves came from the re-anchor mode of ``draw.py`` (cbf2bd6, removed in 6111f02), from the RTL commits that moved the lines, and from ``make reanchor`` since 6111f02.
+
+These rows left the table for ``dv/mutants/retired.tsv``:
+
+=====  =======  ===============  ========================================================================
+Row    Left at  Reason given     Cause
+=====  =======  ===============  ========================================================================
+M03    cbf2bd6  line gone        4e926b6 rewrote the statement with the back-transform of the LLR unit.
+M08    cbf2bd6  text on 4 lines  The text still stood four times in ``tgl_ctx_sched.sv``. ``llr_read``,
+                                 whose reset it mutated, had become a wire in b1c1a46, and the fourth
+                                 occurrence resets the LLR load that took over its job. M08 was waived.
+M13    cbf2bd6  line gone        5ecbccb rewrote the beat index of the QR output.
+M15    cbf2bd6  line gone        b1c1a46 rewrote the preparation advance of the context write side.
+M26    cbf2bd6  text on 2 lines  The statement, the return of ``sat_center`` in ``tgl_rot.sv``, is
+                                 unchanged and still stands twice in that file.
+M27    cbf2bd6  line gone        b1c1a46 rewrote the rounding of the context write side.
+M28    cbf2bd6  line gone        f7cbc37 rewrote the packing of egress for the rescored path. M47,
+                                 drawn later, holds the same fault on the new statement.
+M43    b1b6418  line gone        83516ac moved the entry queue of the iterative pass onto the common
+                                 FIFO. The row had never run.
+M19    e120b6b  line gone        e120b6b removed the seq compare of ingress for the new wait code.
+M57    1080d26  line gone        The wait-code fix of 0a6629b rewrote the line, and the merge retired it.
+M64    1080d26  line gone        The same fix rewrote the ``waiting`` output of the a priori side.
+=====  =======  ===============  ========================================================================
+
+Every row that left had been killed in each committed run before it left, except M08, which was waived, and M43, which never ran. The re-anchor mode of ``draw.py`` retired M08 and M26 because their texts stood on several lines, not because they were gone, and M08's retirement took a waived survivor out of the table with neither a test nor a proof. M08 and M43 are back in the table with their ids, each on the line that now does its job. M08 keeps its text on the reset of the LLR load in ``tgl_ctx_sched.sv``, and M43 takes its operator (one-to-zero) on the read pointer of the common FIFO (``tgl_fifo.sv``), which has held the entry queue since 83516ac. M26 is not back in the table.
+
+The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. At 9e1ff3d they took every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picked the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
 
    python3 dv/mutants/draw.py \
      --lines rtl/tgl_regs.sv:344-382,rtl/tgl_regs.sv:485-487,rtl/tgl_ingress.sv:164-183,rtl/tgl_ingress_apr.sv:199-200,rtl/tgl_egress.sv:413 \
      --tests top_status_wait,top_status_waits,top_iter_status_held,top_iter_status_wait,top_iter_status_second
 
-Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s). The wait-code fix of 0a6629b rewrote the lines of M57 and M64, which then left the table for ``dv/mutants/retired.tsv``, and the other fourteen moved with their statements. No row is a known survivor today, and ``dv/mutants/survivors.tsv`` would list one with its reason, reported without failing. One row is waived with its reason in ``dv/mutants/waivers.tsv``.
+Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s), on the wait code before the fix of 0a6629b. That fix rewrote the lines of M57 and M64, which left the table in the merge 1080d26, and the other fourteen moved with their statements. The two rewritten lines carry no row.
 
 Anchors
 -------
@@ -532,7 +614,9 @@ A mutant row names its file, line and old text, and the coverage lists name file
 
    make reanchor REANCHOR_BASE=<revision at which every anchor held>
 
-The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. The step finds every statement by its code without comments and whitespace, so a re-wrapped statement is followed to its new line. A mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and a reference that did not hold at the base is placed only where its text is unique. A mutant row whose text is gone from every RTL file retires to ``dv/mutants/retired.tsv`` with the reason ``line gone``. Any other reference that cannot be placed stops the step before it writes a file, for example an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. ``make anchors-check`` runs the same search and fails if any anchor would move.
+The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. The step finds every statement by its code without comments and whitespace, so a re-wrapped statement is followed to its new line. A mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and a reference that did not hold at the base is placed only where its text is unique.
+
+Any reference that cannot be placed stops the step before it writes a file, for example a mutant row whose text is gone from every RTL file, an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. The step never retires a row. A row whose line was rewritten is placed by hand on the line that now does its job, with its id kept, and the rewrite is added to the history of the table (Mutants). ``make anchors-check`` runs the same search and fails if any anchor would move or cannot be placed.
 
 Coverage
 --------
