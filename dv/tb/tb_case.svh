@@ -25,6 +25,8 @@ class tb_case;
   string measure = "none";
   int overlaps;  // pairs of jobs with different layer counts that must meet in the block
   bit steady;  // s_re must take one RE every RE_INTERVAL cycles after the first
+  int first_reset_cycles;  // 0 keeps the power-up reset of every test
+  bit sweep;  // the cuts by cycle count must meet an open m_llr job and a partly taken matrix
   bit ch_gaps_given;
   bit re_gaps_given;
 
@@ -80,6 +82,7 @@ class tb_case;
         "W": count = $sscanf(line, "%s %h %h", op, command.arg0, command.arg1) - 1;
         "R": count = $sscanf(line, "%s %h %h %h", op, command.arg0, command.arg1, command.arg2) - 1;
         "PHASE", "WAIT_BEATS", "HARD_RESET", "STALL": count = $sscanf(line, "%s %d", op, command.arg0) - 1;
+        "WAIT_CYCLES": count = $sscanf(line, "%s %d %d", op, command.arg0, command.arg1) - 1;
         "WAIT_BUSY": count = $sscanf(line, "%s %d %d %d", op, command.arg0, command.arg1, command.arg2) - 1;
         "WAIT_DONE", "SOFT_RESET", "EARLY": count = 0;
         // CONTEXT READBACK
@@ -96,6 +99,7 @@ class tb_case;
       endcase
       if (count < 0 || (op == "W" && count != 2) || (op == "R" && count != 3) || (op == "WAIT_BUSY" && count != 3)
           || ((op == "PHASE" || op == "WAIT_BEATS" || op == "HARD_RESET" || op == "STALL") && count != 1)
+          || (op == "WAIT_CYCLES" && count != 2)
           || (readback_arguments(op) >= 0 && count != readback_arguments(op))) begin
         fail($sformatf("host.txt: bad line '%s'", line));
         continue;
@@ -141,6 +145,8 @@ class tb_case;
         "measure": measure = value;
         "overlaps": overlaps = value.atoi();
         "steady": steady = (value.atoi() != 0);
+        "first_reset_cycles": first_reset_cycles = value.atoi();
+        "sweep": sweep = (value.atoi() != 0);
         default: ;
       endcase
     end

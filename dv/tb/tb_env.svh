@@ -44,6 +44,14 @@ class tb_env;
   int reset_edges;
   int soft_reset_hold = 16;  // cycles of the soft reset phase
 
+  // RESETS BY CYCLE COUNT
+  longint cut_cycle = -1;  // first edge with rst_n low, counted like sys.cycle
+  int cut_offset;
+  string cut_anchor;
+  int cuts;
+  int cuts_output_open;
+  int cuts_in_matrix;
+
   function new(virtual tb_sys_if sys, virtual tb_axil_if axil, virtual tb_axis_if ch_vif, virtual tb_axis_if re_vif,
                virtual tb_axis_if apr_vif, virtual tb_axis_if llr_vif);
     this.sys = sys;
@@ -122,6 +130,30 @@ class tb_env;
     return 1;
   endfunction
 
+  // POWER-UP RESET
+  // rst_n is low from time zero. A case that gives the length of the first reset has rst_n sampled low at
+  // exactly that many edges, and every other test keeps the reset of 16 cycles after the first edge.
+  task automatic power_up(string case_name);
+    int cycles = 0;
+    if (case_name != "") begin
+      string root = "build/tb/cases";
+      tb_case settings;
+      void'($value$plusargs("case_dir=%s", root));
+      settings = new({root, "/", case_name});
+      settings.load_settings("settings.txt");
+      cycles = settings.first_reset_cycles;
+    end
+    if (cycles == 0) begin
+      hard_reset(16);
+      return;
+    end
+    if (sys.rst_n !== 1'b0) fail("rst_n is not low at power-up");
+    repeat (cycles) @(posedge sys.clk);
+    sys.rst_n <= 1;
+    first_cycle = 1;
+    note($sformatf("power-up: rst_n low for %0d edges, high from cycle %0d", cycles, sys.cycle + 1));
+  endtask
+
   // RESETS
   task automatic hard_reset(int cycles);
     @(posedge sys.clk);
@@ -133,10 +165,54 @@ class tb_env;
 
     // Beats taken at the edge before rst_n is sampled low still count, so the flush waits one cycle.
     @(posedge sys.clk);
+    describe_cut();
     scoreboard.flush("hard reset");
     repeat (cycles - 1) @(posedge sys.clk);
     sys.rst_n <= 1;
   endtask
+
+  // CUT BY CYCLE COUNT
+  // The count starts at the edge that took the phase's first s_ch beat, or with from_llr set its first m_llr
+  // beat. The task returns two edges before the one that is to sample rst_n low first, because the reset
+  // task drives rst_n after its own first edge.
+  task automatic wait_cycles(int count, bit from_llr, longint timeout = 400000);
+    longint cycles_start = sys.cycle;
+    string anchor = from_llr ? "m_llr" : "s_ch";
+    @(posedge sys.clk);
+    while ((from_llr ? scoreboard.first_cycle : ch.first_cycle) < 0) begin
+      @(posedge sys.clk);
+      if (sys.cycle - cycles_start > timeout) begin
+        fail($sformatf("phase %0d: no %s beat after %0d cycles, so the reset cannot be placed", phase, anchor,
+                       timeout));
+        return;
+      end
+    end
+    cut_offset = count;
+    cut_anchor = anchor;
+    cut_cycle = (from_llr ? scoreboard.first_cycle : ch.first_cycle) + count;
+    if (sys.cycle > cut_cycle - 2)
+      fail($sformatf("phase %0d: the reset %0d cycles after the first %s beat comes too late at cycle %0d", phase,
+                     count, anchor, sys.cycle + 2));
+    while (sys.cycle < cut_cycle - 2) @(posedge sys.clk);
+  endtask
+
+  // Called at the first edge with rst_n low, after which nothing more is taken. A matrix is partly taken when
+  // the phase's s_ch beats are not a whole number of matrices.
+  function automatic void describe_cut();
+    longint matrix_beats;
+    if (cut_cycle < 0) return;
+    if (sys.cycle != cut_cycle)
+      fail($sformatf("phase %0d: rst_n first sampled low at cycle %0d, expected %0d", phase, sys.cycle, cut_cycle));
+    matrix_beats = (ch.beats_taken - ch.phase_first_beat) % MATRIX_BEATS;
+    cuts++;
+    if (scoreboard.job_open) cuts_output_open++;
+    if (matrix_beats != 0) cuts_in_matrix++;
+    note($sformatf({"cut: phase %0d, rst_n low from cycle %0d, %0d cycles after the first %s beat; s_ch took %0d ",
+                    "beats (%0d into a matrix), s_re %0d REs, m_llr sent %0d beats, output open %0b"}, phase,
+                   sys.cycle, cut_offset, cut_anchor, ch.beats_taken - ch.phase_first_beat, matrix_beats,
+                   re.re_taken, scoreboard.phase_beats, scoreboard.job_open));
+    cut_cycle = -1;
+  endfunction
 
   // The next phase presents its first beats, a register write and a read from the second cycle of the reset
   // on. None may be taken while rst_n is low, and each is taken and processed once it is high again.
@@ -152,6 +228,7 @@ class tb_env;
     ldpc.abort();
     host.abort();
     @(posedge sys.clk);
+    describe_cut();
     scoreboard.flush("hard reset");
     start_early(1);
     fork
@@ -836,6 +913,7 @@ class tb_env;
         "PHASE": if (int'(command.arg0) != early_phase) start_phase(int'(command.arg0));
         "WAIT_DONE": wait_done(done_timeout);
         "WAIT_BEATS": wait_phase_beats(longint'(command.arg0));
+        "WAIT_CYCLES": wait_cycles(int'(command.arg0), command.arg1 != 0);
         "SOFT_RESET": begin
           soft_reset();
           if (early_next) start_early(0);
@@ -1023,6 +1101,12 @@ class tb_env;
                        TARGET_LATENCY, scoreboard.latency_max));
     end
     if (tcase.measure == "throughput" && throughput_mres == 0.0) fail("throughput was never measured");
+    if (tcase.sweep) begin
+      note($sformatf("cuts: %0d resets by cycle count, %0d with a job's output open on m_llr, %0d inside a matrix",
+                     cuts, cuts_output_open, cuts_in_matrix));
+      if (cuts_output_open == 0 || cuts_in_matrix == 0)
+        fail("the resets by cycle count met no open m_llr output or no partly taken matrix");
+    end
     if (tcase.overlaps > 0) begin
       note($sformatf("overlaps: %0d pairs of jobs with different layer counts met in the block", overlaps_seen));
       if (overlaps_seen < tcase.overlaps)

@@ -62,6 +62,8 @@ package tb_pkg;
   localparam int TARGET_RESCORE_CYCLES = 2;  // per RE, 8 layers 64-QAM K = 8
 
   // BEATS AND JOBS
+  localparam int MATRIX_BEATS = 17;  // s_ch beats of one matrix
+
   typedef struct {
     int           phase;
     int           gap;  // idle cycles before the beat

@@ -26,6 +26,7 @@ class tb_source;
   longint re_end_cycle[longint];  // RE number in the phase to the cycle its last beat was taken
   longint tlast_cycles[$];
   longint first_cycle = -1;
+  longint phase_first_beat;  // beats_taken when the phase started
 
   function new(string name, virtual tb_axis_if vif, virtual tb_sys_if sys);
     this.name = name;
@@ -41,6 +42,7 @@ class tb_source;
   endfunction
 
   function automatic void new_phase();
+    phase_first_beat = beats_taken;
     re_taken = 0;
     re_end_cycle.delete();
     tlast_cycles.delete();

@@ -41,13 +41,37 @@ class tb_tests;
         join_none
         script("iter_apr_held_credits");
       end
+      "hard_reset_sweep": hard_reset_sweep();
       default: begin
-        if (name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure") begin
-          env.extra_backpressure = 1;
-          script(name.substr(0, name.len() - 14));
-        end else script(name);
+        env.extra_backpressure = is_backpressure(name);
+        script(case_name(name));
       end
     endcase
+  endtask
+
+  static function automatic bit is_backpressure(string name);
+    return name.len() > 13 && name.substr(name.len() - 13, name.len() - 1) == "_backpressure";
+  endfunction
+
+  // The case that run() loads for a test, which also gives the length of the first reset
+  static function automatic string case_name(string name);
+    case (name)
+      "regs": return "";
+      "soft_reset_hold", "flush_restart": return "soft_reset";
+      "status_wait": return "single_layer_qpsk";
+      "credits_full": return "random_mixed_b";
+      default: return is_backpressure(name) ? name.substr(0, name.len() - 14) : name;
+    endcase
+  endfunction
+
+  // HARD RESET SWEEP
+  // The sources add no random gaps and the sink no long holds, so a reset a given number of cycles after the
+  // first s_ch beat meets nearly the same point of the phase's work in every phase.
+  task automatic hard_reset_sweep();
+    env.gap_limit = 0;
+    if (!env.load_case("hard_reset_sweep")) return;
+    env.sink.backpressure(env.tcase.ready_percent);
+    env.run_script();
   endtask
 
   task automatic script(string case_name);

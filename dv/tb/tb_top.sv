@@ -155,9 +155,9 @@ module tb_top;
     env.num_prb = NUM_PRB;
     env.job_depth = JOB_DEPTH;
     env.start();
-    env.hard_reset(16);
-
     tests = new(env);
+    env.power_up(tests.case_name(test_name));
+
     if (test_name == "") fail("no +test=NAME given");
     else tests.run(test_name);
 

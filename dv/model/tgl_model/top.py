@@ -38,11 +38,17 @@ JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modu
             "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "apr_hold_res", "s_apr_framing",
             "matrix"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
-             "decoder", "reach", "count_re_in", "overlaps", "steady"}
-PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "reset_cycles", "cut_in_prep", "stall_inputs",
-              "early_streams", "readback"}
+             "decoder", "reach", "count_re_in", "overlaps", "steady", "first_reset_cycles", "reset_values",
+             "sweep"}
+PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "cut_after_cycles", "cut_from", "reset_cycles",
+              "cut_in_prep", "stall_inputs", "early_streams", "readback"}
 STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
+CUT_FROM = ("s_ch", "m_llr")  # the first beat of the phase that a cut by cycles counts from
 SHADOW_RESET = {"JOB_PRB": 0, "JOB_CFG": 0, "JOB_LLL": 16, "JOB_WIN": 0, "JOB_TAG": 0}
+RESET_VALUES = [("ID", ID_VALUE), ("CTRL", 0), ("STATUS", 0x4), ("ERROR", 0), ("EVENT", 0), ("IRQ_ERR_EN", 0),
+                ("IRQ_EVT_EN", 0), ("JOB_PRB", 0), ("JOB_CFG", 0), ("JOB_LLL", 16), ("JOB_WIN", 0), ("JOB_TAG", 0),
+                ("JOB_PUSH", 0), ("JOB_LAST", 0), ("CNT_RE_IN", 0), ("CNT_RE_OUT", 0), ("CNT_MATRIX", 0),
+                ("CNT_JOB_DONE", 0), ("CNT_LLL_CAP", 0), ("CTX_ADDR", 0)]
 
 
 def job_defaults(job):
@@ -363,6 +369,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     unknown = set(case) - CASE_KEYS
     if unknown:
         raise ValueError("unknown case keys: {}".format(", ".join(sorted(unknown))))
+    if case.get("first_reset_cycles", 2) < 2:
+        raise ValueError("rst_n must be held low for at least two cycles")
     rng = np.random.default_rng(case.get("seed", 1))
     os.makedirs(out_dir, exist_ok=True)
     s_ch = Stream(rng, case.get("s_ch_gap_percent", 0))
@@ -372,6 +380,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     decoder = iter_pass.DecoderPlan(case.get("decoder"))
     summary = {"name": case.get("name", ""), "jobs": []}
     host_read(host, "BUILD", int(lr) | (int(iter_en) << 1), 0x3)
+    if case.get("reset_values"):
+        reset_reads(host)
 
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
     check_phases(phases)
@@ -386,6 +396,9 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         if start == "hard_reset":
             host.append("HARD_RESET {}".format(phase.get("reset_cycles", 8)))
             host_read(host, "ID", ID_VALUE)
+            if case.get("reset_values"):
+                # The testbench writes JOB_TAG while an early reset is still low.
+                reset_reads(host, skip=("ID", "JOB_TAG") if phase.get("early_streams") else ("ID",))
             totals = {key: 0 for key in totals}
             counters_known = True
             shadows = dict(SHADOW_RESET)
@@ -468,7 +481,11 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         if cut:
             # Entries written before the cut are not known until a reset clears them.
             window.forget()
-            host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
+            if "cut_after_cycles" in phase:
+                host.append("WAIT_CYCLES {} {}".format(phase["cut_after_cycles"],
+                                                       CUT_FROM.index(phase.get("cut_from", "s_ch"))))
+            else:
+                host.append("WAIT_BEATS {}".format(phase.get("cut_after_beats", 4)))
             if phase.get("cut_in_prep"):
                 host.append("WAIT_BUSY {} {} {}".format(prepared["bank"], prepared["first_prb"],
                                                         prepared["prb_count"]))
@@ -502,19 +519,27 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         beat_phase = int(line.split(None, 1)[0])
         phase_beats[beat_phase] = phase_beats.get(beat_phase, 0) + 1
     sink = case.get("sink", {})
+    settings = ["ready_percent {}".format(sink.get("ready_percent", 100)), "seed {}".format(sink.get("seed", 1)),
+                "measure {}".format(case.get("measure", "none")), "overlaps {}".format(case.get("overlaps", 0)),
+                "steady {}".format(int(bool(case.get("steady"))))]
+    if "first_reset_cycles" in case:
+        settings.append("first_reset_cycles {}".format(case["first_reset_cycles"]))
+    if case.get("sweep"):
+        settings.append("sweep 1")
     files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
-             "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(phase_beats),
-             "settings.txt": ["ready_percent {}".format(sink.get("ready_percent", 100)),
-                              "seed {}".format(sink.get("seed", 1)),
-                              "measure {}".format(case.get("measure", "none")),
-                              "overlaps {}".format(case.get("overlaps", 0)),
-                              "steady {}".format(int(bool(case.get("steady"))))]}
+             "s_apr.txt": decoder.beats, "decoder.txt": decoder.lines(phase_beats), "settings.txt": settings}
     for name, lines in files.items():
         with open(os.path.join(out_dir, name), "w") as handle:
             handle.write("".join(line + "\n" for line in lines))
     with open(os.path.join(out_dir, "summary.json"), "w") as handle:
         json.dump(summary, handle, indent=1)
     return summary
+
+
+def reset_reads(host, skip=()):
+    for name, value in RESET_VALUES:
+        if name not in skip:
+            host_read(host, name, value)
 
 
 def _phase_beats(stream, phase_index):
@@ -540,6 +565,15 @@ def check_phases(phases):
             raise ValueError("phase {} stalls its inputs but no soft reset follows".format(index))
         if phase.get("readback") and (phase.get("end") or phase.get("early_streams")):
             raise ValueError("phase {} reads contexts back, so it must run to the end without a reset".format(index))
+        if ("cut_after_cycles" in phase or "cut_from" in phase) and phase.get("end") != "hard_reset":
+            raise ValueError("phase {} is cut by cycles but no hard reset follows".format(index))
+        if phase.get("cut_from", "s_ch") not in CUT_FROM:
+            raise ValueError("phase {} counts its cut from {}, not from one of {}".format(index, phase["cut_from"],
+                                                                                       ", ".join(CUT_FROM)))
+        if "cut_after_cycles" in phase and "cut_after_beats" in phase:
+            raise ValueError("phase {} is cut both after beats and after cycles".format(index))
+        if phase.get("cut_after_cycles", 3) < 3:
+            raise ValueError("phase {} is cut less than 3 cycles after its first s_ch beat".format(index))
         if phase.get("cut_in_prep") and not any(job.get("pass", 0) != 2 for job in phase["jobs"]):
             raise ValueError("phase {} waits for a preparation but has no job with matrices".format(index))
         for name in phase.get("stall_inputs", []):
