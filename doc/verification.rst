@@ -257,16 +257,55 @@ counters_framing                       CNT_RE_IN and CNT_RE_OUT after each phase
                                        and its rescore with an early TLAST on s_apr
 hard_reset_short                       rst_n low for two cycles in mid-traffic, with the next job's beats and
                                        a register access presented through it
+hard_reset_sweep                       73 phases of three jobs, each ended by rst_n low for two cycles: 9
+                                       cuts 89 cycles apart from the first s_ch beat, then one at every
+                                       cycle from 3 to 66 cycles after the first m_llr beat, which spans
+                                       the first job's output, the next job's matrix arriving for its
+                                       context and the second job's context load. Every register's reset
+                                       value is read after each reset, and every other phase presents its
+                                       first beats and a register access through the reset (the case is
+                                       written by ``dv/tests/hard_reset_sweep.py``)
+power_up_min_reset                     rst_n low for exactly two cycles from the random start state, every
+                                       register's reset value, then detect, store and rescore jobs, a
+                                       rescore of never-written window entries, a reused bank and PRB 272
 irq_errors                             one framing, reduction or s_apr error per phase, irq checked at every
                                        read of ERROR, with CH_LATE_LAST not enabled
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``hard_reset_sweep``, ``power_up_min_reset``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
 A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds no test today. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+
+Resets in a case
+----------------
+
+A case runs as a list of phases. A phase that ends with a reset is cut, its m_llr beats are compared as far as they arrive, and the expected beats that the reset cuts off are dropped. These fields place the resets:
+
+======================  =====  =====================================================================
+Field                   Level  Meaning
+======================  =====  =====================================================================
+``end``, ``start``      phase  ``hard_reset`` or ``soft_reset``. A phase that ends with one is followed
+                               by a phase that starts with it
+``reset_cycles``        phase  cycles with rst_n low at a hard reset (8 if not given)
+``cut_after_beats``     phase  the reset follows this many m_llr beats of the phase (4 if not given)
+``cut_after_cycles``    phase  the first edge that samples rst_n low comes this many cycles (3 or
+                               more) after the edge that took the phase's first s_ch beat
+``cut_from``            phase  ``m_llr`` counts ``cut_after_cycles`` from the phase's first m_llr beat
+                               instead
+``early_streams``       phase  the phase presents its first beats, a JOB_TAG write and an ID read
+                               from the second cycle of the reset before it
+``first_reset_cycles``  case   rst_n is low from time zero for exactly this many edges (2 or more),
+                               and the first host command goes out in the first cycle after them
+``reset_values``        case   every register's reset value is read after power-up and after each
+                               hard reset, JOB_TAG excepted when the reset carried its write
+``sweep``               case   the test fails unless a cut by cycles meets a job's output open on
+                               m_llr and another a matrix that s_ch has taken in part
+======================  =====  =====================================================================
+
+A cut by cycles fails when its first s_ch or m_llr beat never comes, when the phase's script reaches the cut later than its cycle, and when rst_n is first sampled low at any other edge. Without ``first_reset_cycles`` a test holds rst_n low until 16 cycles after the first edge, 17 edges in all. In ``hard_reset_sweep`` the sources add no random gaps and the sink holds m_llr in a random half of the cycles without long holds, so each cut meets nearly the same point of its phase's work on every build.
 
 Measured figures
 ----------------
@@ -386,8 +425,11 @@ irq                                      all           every test (JOB_DONE), re
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
-                                                       through it), hard_reset (full), lll_reset_prep (full, noiter),
+                                                       through it), hard_reset_sweep (73 resets of two cycles, one
+                                                       per cycle over 64 cycles of output and matrix arrival),
+                                                       hard_reset (full), lll_reset_prep (full, noiter),
                                                        iter_hard_reset_store (full, nolr)
+rst_n of two cycles at power-up          all           power_up_min_reset
 Soft reset, drain and flush              all           soft_reset, flush_restart, soft_reset_hold, iter_soft_reset
                                                        (full, nolr), iter_soft_reset_store (full, nolr),
                                                        lll_reset_prep (full, noiter)
