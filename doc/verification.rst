@@ -257,14 +257,15 @@ counters_framing                       CNT_RE_IN and CNT_RE_OUT after each phase
                                        and its rescore with an early TLAST on s_apr
 hard_reset_short                       rst_n low for two cycles in mid-traffic, with the next job's beats and
                                        a register access presented through it
-hard_reset_sweep                       73 phases of three jobs, each ended by rst_n low for two cycles: 9
-                                       cuts 89 cycles apart from the first s_ch beat, then one at every
-                                       cycle from 3 to 66 cycles after the first m_llr beat, which spans
+hard_reset_sweep                       97 phases of three jobs, each ended by rst_n low for two cycles: 33
+                                       cuts from 3 to 739 cycles after the first s_ch beat, 23 cycles apart
+                                       (a stride prime to 4, 17 and 48), then one at every cycle from 3 to
+                                       66 cycles after the first m_llr beat, which spans
                                        the first job's output, the next job's matrix arriving for its
                                        context and the second job's context load. Every register's reset
-                                       value is read after each reset, and every other phase presents its
-                                       first beats and a register access through the reset (the case is
-                                       written by ``dv/tests/hard_reset_sweep.py``)
+                                       value is read after each reset, and every other phase cut later than
+                                       150 cycles presents its first beats and a register access through
+                                       the reset (the case is written by ``dv/tests/hard_reset_sweep.py``)
 power_up_min_reset                     rst_n low for exactly two cycles from the random start state, every
                                        register's reset value, then detect, store and rescore jobs, a
                                        rescore of never-written window entries, a reused bank and PRB 272
@@ -425,7 +426,7 @@ irq                                      all           every test (JOB_DONE), re
                                                        PUSH_BLOCKED), irq_errors (framing, reduction and s_apr bits,
                                                        one bit masked)
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
-                                                       through it), hard_reset_sweep (73 resets of two cycles, one
+                                                       through it), hard_reset_sweep (97 resets of two cycles, one
                                                        per cycle over 64 cycles of output and matrix arrival),
                                                        hard_reset (full), lll_reset_prep (full, noiter),
                                                        iter_hard_reset_store (full, nolr)

@@ -12,8 +12,9 @@ from tgl_model import channel  # noqa: E402
 from tgl_model.constants import H_FRAC  # noqa: E402
 
 SEED = 613
-EARLY_CUTS = range(3, 740, 89)  # cycles after the first s_ch beat
+EARLY_CUTS = range(3, 740, 23)  # cycles after the first s_ch beat, a stride prime to 4, 17 and 48
 LATE_CUTS = range(3, 67)  # cycles after the first m_llr beat
+EARLY_STREAMS_FROM = 150
 
 
 def given(h):
@@ -40,7 +41,10 @@ def case():
         phase = {"jobs": jobs(matrices, 1 + 3 * (index % 80)), "end": "hard_reset", "cut_after_cycles": offset,
                  "cut_from": anchor}
         if index > 0:
-            phase.update({"start": "hard_reset", "reset_cycles": 2, "early_streams": index % 2 == 1})
+            # A phase that presents its beats through the reset has its first s_ch beat taken at its first push,
+            # ahead of the other jobs' register writes, so it cannot be cut early by s_ch.
+            early = index % 2 == 1 and (anchor == "m_llr" or offset >= EARLY_STREAMS_FROM)
+            phase.update({"start": "hard_reset", "reset_cycles": 2, "early_streams": early})
         phases.append(phase)
     phases.append({"start": "hard_reset", "reset_cycles": 2, "jobs": jobs(matrices, 250)})
     return {"name": "hard_reset_sweep", "seed": SEED, "sink": {"ready_percent": 50, "seed": 31},

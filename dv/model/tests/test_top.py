@@ -83,9 +83,9 @@ def test_invalid_descriptor_is_not_streamed(tmp_path):
 
 
 # The testbench runs every case through the model for each build it applies to, so here the base build and
-# the long throughput cases run only in the long set. Cases named iter_* need the iterative pass, which the
+# the long throughput and reset sweep cases run only in the long set. Cases named iter_* need the iterative pass, which the
 # base build lacks.
-LONG_CASES = {"carrier_slots.json", "throughput.json", "throughput_full.json"}
+LONG_CASES = {"carrier_slots.json", "throughput.json", "throughput_full.json", "hard_reset_sweep.json"}
 
 
 def case_params():
@@ -176,3 +176,37 @@ def test_erased_res_count_as_admitted(tmp_path, iter_en):
     else:
         assert counter_reads(lines, "040") == [24, 48, 48]
         assert counter_reads(lines, "044") == [24, 48, 48]
+
+
+def test_cut_by_cycles_and_reset_values(tmp_path):
+    phases = [{"jobs": [job()], "end": "hard_reset", "cut_after_cycles": 40},
+              {"jobs": [job(tag=6)], "start": "hard_reset", "reset_cycles": 2, "end": "hard_reset",
+               "cut_after_cycles": 7, "cut_from": "m_llr", "early_streams": True},
+              {"jobs": [job(tag=7)], "start": "hard_reset", "reset_cycles": 2}]
+    case = {"name": "cuts", "seed": 3, "first_reset_cycles": 2, "reset_values": True, "phases": phases}
+    run_case(case, tmp_path, True, True)
+    lines = host_lines(tmp_path)
+    assert "WAIT_CYCLES 40 0" in lines and "WAIT_CYCLES 7 1" in lines
+    assert "first_reset_cycles 2" in host_lines_of(tmp_path, "settings.txt")
+    assert lines[1:3] == ["R 000 54474c4d ffffffff", "R 008 00000000 ffffffff"]
+    assert len(counter_reads(lines, "028")) == 3 and len(counter_reads(lines, "030")) == 2
+    kinds = {line.split()[1] for line in host_lines_of(tmp_path, "m_llr.txt") if line.split()[0] != "2"}
+    assert kinds == {"C"}
+
+
+def host_lines_of(path, name):
+    return open(path / name).read().splitlines()
+
+
+@pytest.mark.parametrize("case", [{"first_reset_cycles": 1, "jobs": [job()]},
+                                  {"phases": [{"jobs": [job()], "end": "hard_reset", "cut_after_cycles": 2},
+                                              {"jobs": [job()], "start": "hard_reset"}]},
+                                  {"phases": [{"jobs": [job()], "end": "hard_reset", "cut_after_cycles": 9,
+                                               "cut_after_beats": 3}, {"jobs": [job()], "start": "hard_reset"}]},
+                                  {"phases": [{"jobs": [job()], "end": "hard_reset", "cut_after_cycles": 9,
+                                               "cut_from": "s_re"}, {"jobs": [job()], "start": "hard_reset"}]},
+                                  {"phases": [{"jobs": [job()], "end": "soft_reset", "cut_after_cycles": 9},
+                                              {"jobs": [job()], "start": "soft_reset"}]}])
+def test_reset_fields_rejected(tmp_path, case):
+    with pytest.raises(ValueError):
+        run_case(dict(case, name="bad"), tmp_path, True, True)
