@@ -607,6 +607,7 @@ Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
+* ``hard_reset_sweep`` resets at every cycle only over the 64 cycles that follow the first m_llr beat of its phase, and 23 cycles apart before that. Its phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need.
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
