@@ -308,6 +308,28 @@ Field                   Level  Meaning
 
 A cut by cycles fails when its first s_ch or m_llr beat never comes, when the phase's script reaches the cut later than its cycle, and when rst_n is first sampled low at any other edge. Without ``first_reset_cycles`` a test holds rst_n low until 16 cycles after the first edge, 17 edges in all. In ``hard_reset_sweep`` the sources add no random gaps and the sink holds m_llr in a random half of the cycles without long holds, so each cut meets nearly the same point of its phase's work on every build.
 
+Both tests were run on the full build against faults planted outside the repository, with ``make run-top_full_NAME`` pointed at a copy of ``rtl/``, of the testbench or of the model, at 3ed01d0 (the runs of ``power_up_min_reset`` with a copy of ``rtl/`` at 07d5bf3, whose testbench, model and case are the same). The rows are those of ``dv/mutants/mutants.tsv`` and ``dv/mutants/retired.tsv``:
+
+============================================  ================  ==================
+Fault                                         hard_reset_sweep  power_up_min_reset
+============================================  ================  ==================
+M37, tree-load flag of the context store      fails             passes
+kept out of reset
+M48, M14, M39                                 fails             fails
+M08, LLR load register of the context         passes            passes
+scheduler reset only by rst_n and the
+datapath reset together
+M58, M10, M31, M40                            passes            passes
+expected beats of a cut phase kept (copy of   fails             not run
+the scoreboard)
+s_re beat presented through the reset lost    fails             not run
+(copy of the testbench environment)
+JOB_LLL expected to reset to 0 (copy of the   fails             fails
+model)
+============================================  ================  ==================
+
+M37 is seen only by the context store's checker, which finds a tree level loaded without a trigger in the phases after 2 of the 97 resets, and no m_llr beat differs. This agrees with its equivalence proof, which compares outputs. M48, M14 and M39 are also seen by checkers of the RTL. M08 passed ``soft_reset``, ``bank_reuse_short`` and ``hard_reset_short`` as well.
+
 Measured figures
 ----------------
 
