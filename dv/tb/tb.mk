@@ -56,8 +56,9 @@ TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_spl
   read_ahead
 
 # EVERY BUILD
-# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN with and without s_re framing errors and a
-# reset of two cycles in mid-traffic (irq_errors is written in the testbench around its own case).
+# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN with and without s_re framing errors, and
+# resets of two cycles in mid-traffic, swept across a job's work and at power-up (irq_errors is written in the
+# testbench around its own case).
 TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short irq_errors hard_reset_sweep \
   power_up_min_reset
 
