@@ -66,7 +66,7 @@ class tb_tests;
 
   // HARD RESET SWEEP
   // The sources add no random gaps and the sink no long holds, so a reset a given number of cycles after the
-  // first s_ch beat meets nearly the same point of the phase's work in every phase.
+  // phase's first s_ch or m_llr beat meets nearly the same point of its work in every phase.
   task automatic hard_reset_sweep();
     env.gap_limit = 0;
     if (!env.load_case("hard_reset_sweep")) return;

@@ -573,7 +573,7 @@ def check_phases(phases):
         if "cut_after_cycles" in phase and "cut_after_beats" in phase:
             raise ValueError("phase {} is cut both after beats and after cycles".format(index))
         if phase.get("cut_after_cycles", 3) < 3:
-            raise ValueError("phase {} is cut less than 3 cycles after its first s_ch beat".format(index))
+            raise ValueError("phase {} is cut less than 3 cycles after the beat it counts from".format(index))
         if phase.get("cut_in_prep") and not any(job.get("pass", 0) != 2 for job in phase["jobs"]):
             raise ValueError("phase {} waits for a preparation but has no job with matrices".format(index))
         for name in phase.get("stall_inputs", []):
