@@ -267,8 +267,9 @@ hard_reset_sweep                       97 phases of three jobs, each ended by rs
                                        150 cycles presents its first beats and a register access through
                                        the reset (the case is written by ``dv/tests/hard_reset_sweep.py``)
 power_up_min_reset                     rst_n low for exactly two cycles from the random start state, every
-                                       register's reset value, then detect, store and rescore jobs, a
-                                       rescore of never-written window entries, a reused bank and PRB 272
+                                       register's reset value, then detect, store and rescore jobs (rejected
+                                       without the iterative pass), a rescore of never-written window
+                                       entries, a reused bank and PRB 272
 irq_errors                             one framing, reduction or s_apr error per phase, irq checked at every
                                        read of ERROR, with CH_LATE_LAST not enabled
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
