@@ -266,6 +266,11 @@ hard_reset_sweep                       97 phases of three jobs, each ended by rs
                                        value is read after each reset, and every other phase cut later than
                                        150 cycles presents its first beats and a register access through
                                        the reset (the case is written by ``dv/tests/hard_reset_sweep.py``)
+hard_reset_sweep_dense                 86 phases of the same three jobs, each ended by rst_n low for two
+                                       cycles at every cycle from 680 to 759 after the first s_ch beat,
+                                       the 80 cycles before the first job's output starts, with two cuts
+                                       inside a matrix and four after the first m_llr beat (written by
+                                       ``dv/tests/hard_reset_sweep.py``)
 power_up_min_reset                     rst_n low for exactly two cycles from the random start state, every
                                        register's reset value, then detect, store and rescore jobs (rejected
                                        without the iterative pass), a rescore of never-written window
@@ -275,7 +280,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``hard_reset_sweep``, ``power_up_min_reset``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
+Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``hard_reset_sweep``, ``hard_reset_sweep_dense``, ``power_up_min_reset``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
@@ -451,6 +456,8 @@ irq                                      all           every test (JOB_DONE), re
 rst_n in mid-traffic                     all           hard_reset_short (two cycles, beats and accesses presented
                                                        through it), hard_reset_sweep (97 resets of two cycles, one
                                                        per cycle over 64 cycles of output and matrix arrival),
+                                                       hard_reset_sweep_dense (one per cycle over the 80 cycles
+                                                       before the first output),
                                                        hard_reset (full), lll_reset_prep (full, noiter),
                                                        iter_hard_reset_store (full, nolr)
 rst_n of two cycles at power-up          all           power_up_min_reset
@@ -714,7 +721,7 @@ Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
-* ``hard_reset_sweep`` resets at every cycle only over the 64 cycles that follow the first m_llr beat of its phase, and 23 cycles apart before that. Its phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need.
+* ``hard_reset_sweep`` and ``hard_reset_sweep_dense`` reset at every cycle only over the 80 cycles before and the 64 cycles after the first m_llr beat of a phase, and 23 cycles apart before that. Their phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need. The dense window was placed after the fault of mutant row M08 had passed ``hard_reset_sweep``, and it kills M08 at 4 of its 80 cuts (712, 718, 723 and 732 cycles after the first s_ch beat), so a change of the preparation timing can move the LLR load out of the window.
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).

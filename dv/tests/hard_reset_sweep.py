@@ -14,6 +14,10 @@ from tgl_model.constants import H_FRAC  # noqa: E402
 SEED = 613
 EARLY_CUTS = range(3, 740, 23)  # cycles after the first s_ch beat, a stride prime to 4, 17 and 48
 LATE_CUTS = range(3, 67)  # cycles after the first m_llr beat
+# The dense case resets at every cycle of the 80 cycles before the first job's first m_llr beat, where its
+# context is loaded for the LLR stage, with a few cuts inside a matrix and an open output around them.
+DENSE_CUTS = [("s_ch", 3), ("s_ch", 26)] + [("s_ch", offset) for offset in range(680, 760)] + \
+    [("m_llr", offset) for offset in range(3, 7)]
 EARLY_STREAMS_FROM = 150
 
 
@@ -32,10 +36,9 @@ def jobs(matrices, tag):
             for index, shape in enumerate(shapes)]
 
 
-def case():
+def case(name, cuts):
     rng = np.random.default_rng(SEED)
     matrices = [given(channel.rayleigh(rng, ports, layers, gain=0.5)) for ports, layers in ((4, 2), (8, 4), (2, 2))]
-    cuts = [("s_ch", offset) for offset in EARLY_CUTS] + [("m_llr", offset) for offset in LATE_CUTS]
     phases = []
     for index, (anchor, offset) in enumerate(cuts):
         phase = {"jobs": jobs(matrices, 1 + 3 * (index % 80)), "end": "hard_reset", "cut_after_cycles": offset,
@@ -47,17 +50,21 @@ def case():
             phase.update({"start": "hard_reset", "reset_cycles": 2, "early_streams": early})
         phases.append(phase)
     phases.append({"start": "hard_reset", "reset_cycles": 2, "jobs": jobs(matrices, 250)})
-    return {"name": "hard_reset_sweep", "seed": SEED, "sink": {"ready_percent": 50, "seed": 31},
+    return {"name": name, "seed": SEED, "sink": {"ready_percent": 50, "seed": 31},
             "reset_values": True, "sweep": True, "phases": phases}
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default=os.path.join(HERE, "cases", "hard_reset_sweep.json"))
+    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
     args = parser.parse_args()
-    with open(args.out, "w") as handle:
-        json.dump(case(), handle, indent=1)
-        handle.write("\n")
+    sweeps = {"hard_reset_sweep": [("s_ch", offset) for offset in EARLY_CUTS] +
+                                  [("m_llr", offset) for offset in LATE_CUTS],
+              "hard_reset_sweep_dense": DENSE_CUTS}
+    for name, cuts in sweeps.items():
+        with open(os.path.join(args.out, f"{name}.json"), "w") as handle:
+            json.dump(case(name, cuts), handle, indent=1)
+            handle.write("\n")
 
 
 if __name__ == "__main__":
