@@ -1,5 +1,6 @@
-# Reads one copy of the QR array, cuts the directions its boundary computes and brings the
-# tags and directions of the cells out to ports. Arguments: RTL folder, harness folder, name.
+# Reads one copy of the QR array, cuts the directions its boundary computes and brings the tags,
+# the direction registers and the long-lived control state out to ports. Arguments: RTL folder,
+# harness folder, name.
 set rtl [lindex $argv 0]
 set equiv [lindex $argv 1]
 set name [lindex $argv 2]
@@ -36,6 +37,12 @@ foreach signal {op_tag dir_use start_negate} width {238 34 1} {
   yosys add -wire obs_unit_$signal [expr {12 * $width}]
   yosys connect -set obs_unit_$signal [join $parts ,]
 }
+
+# LONG-LIVED CONTROL STATE
+foreach wire {phase row_count out_busy row_valid row_index row_hdr token_pipe diag_conv_valid
+    recip_count u_recip.valid_pipe beat draining} {
+  yosys rename u_qrd.$wire obs_[string map {. _} $wire]
+}
 yosys expose w:obs_*
 yosys cd ..
 
@@ -43,5 +50,16 @@ yosys cd ..
 yosys delete -port w:prep_data w:prep_hdr w:prep_status
 yosys opt_clean
 yosys memory
+
+# BOUNDARY TAGS AND DIRECTION REGISTERS
+# Mapping leaves one wire per tag memory, with word k at bit 14 k and unused words on top.
+yosys cd tgl_qrd_flat
+yosys rename "u_qrd.u_boundary.first_tag\[0\]" obs_first_tags
+yosys rename "u_qrd.u_boundary.second_tag\[0\]" obs_second_tags
+foreach wire {negate dir_first dir_second lag_negate lag_first lag_second} {
+  yosys rename u_qrd.u_boundary.$wire obs_$wire
+}
+yosys expose w:obs_first_tags w:obs_second_tags w:obs_negate w:obs_dir_* w:obs_lag_*
+yosys cd ..
 yosys opt -fast
 yosys rename tgl_qrd_flat $name
