@@ -615,14 +615,9 @@ The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RT
 
 * M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The loop's arithmetic results are cut to shared free inputs, and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves the outputs equal. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. The proof is unbounded.
 * M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
-* M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved.
-* M40 gives the start flag of the QR boundary a reset value of 1. ``M40.sby`` as committed at b1b6418 is a miter of the whole QR array with the CORDIC engines empty and the boundary directions cut, checked by abc bmc3 to 36 cycles from reset. The bound is argued in the proof file, not proved. Every results file committed since 5f018f7 lists the row as equivalent, which the flow no longer does for a bounded proof.
-
-  .. RESULT: M40's evidence at the final run, its proof and whether it is bounded, or its class if it has no unbounded proof
-
-* M10 gives ``pend_ready`` of RE ingress a reset value of 1 and survives its tests. It has been waived since 1fea3be on an argument in ``waivers.tsv``, which says that no equivalence proof was run.
-
-  .. RESULT: M10's evidence at the final run, its proof and its kind, or the waiver that stands
+* M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is now killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
+* M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. ``make mutant-proofs MUTANTS=M40`` passed in 296 s at dc31684 on a shared machine. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0. Until dc31684 the proof of M40 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
+* M10 gives ``pend_ready`` of RE ingress a reset value of 1. A miter of ``tgl_ingress_re`` with the FIFO depth of ``tgl_ingress`` compares every port and every register that both copies hold, and ``pend_ready`` only while ``pend_valid`` is set, because ``trigger_go`` reads it only then. k-induction of depth 2 (smtbmc with bitwuzla) proves it for ``ITER_EN`` 1 and 0 from any common state, with both resets and every data input free in every cycle, so no reset length is assumed and nothing is cut. The cover task reaches a cycle after a reset in which the copies' ``pend_ready`` differ and a later trigger in both. ``make mutant-proofs MUTANTS=M10`` passed in 27 s at d627302. On scratch copies the proof fails in its base case on the fault of M09 and on ``pend_ready`` held at 1 outside reset as well. M10 had been waived from 1fea3be to a7cec1f on an argument with no proof, and ``waivers.tsv`` now holds no row.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
@@ -641,7 +636,7 @@ b1b6418  M48 and M49     the iterative pass
 
 One fault was rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d). The old and new texts of every other row are those of its draw.
 
-Three rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run since.
+Five rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run since. M37 gained ``top_full_hard_reset_sweep`` and M08 the two ``hard_reset_sweep_dense`` tests of the builds with reduction when those tests were written.
 
 The waivers of M08 and M10 in ``waivers.tsv`` at 1fea3be are not the reasons that the run wrote into ``results.tsv`` in the same commit, so both were reworded between the run and the commit. The run's reason for M10 said that the waiver rested on the tests alone and should be revisited with a sequential proof, and the committed one argues that the fault cannot reach an output. M10's reason has not changed since, and M08's was dropped in 761f3c2, after its row had left the table.
 
@@ -670,7 +665,28 @@ M57    1080d26  line gone        The wait-code fix of 0a6629b rewrote the line, 
 M64    1080d26  line gone        The same fix rewrote the ``waiting`` output of the a priori side.
 =====  =======  ===============  ========================================================================
 
-Every row that left had been killed in each committed run before it left, except M08, which was waived, and M43, which never ran. The re-anchor mode of ``draw.py`` retired M08 and M26 because their texts stood on several lines, not because they were gone, and M08's retirement took a waived survivor out of the table with neither a test nor a proof. M08 and M43 are back in the table with their ids, each on the line that now does its job. M08 keeps its text on the reset of the LLR load in ``tgl_ctx_sched.sv``, and M43 takes its operator (one-to-zero) on the read pointer of the common FIFO (``tgl_fifo.sv``), which has held the entry queue since 83516ac. M26 is not back in the table.
+Every row that left had been killed in each committed run before it left, except M08, which was waived, and M43, which never ran. The re-anchor mode of ``draw.py`` retired M08 and M26 because their texts stood on several lines, not because they were gone, and M08's retirement took a waived survivor out of the table with neither a test nor a proof.
+
+Seven of these rows are back in the table with their ids, each with its operator on the line that now does its job:
+
+=====  ==================================  ==========================================================================
+Row    Line now                            Fault now
+=====  ==================================  ==========================================================================
+M08    ``tgl_ctx_sched.sv`` 220            the same text, on the reset of the LLR load (``llr_loading``, ``llr_beat``),
+                                           from which ``llr_read`` now comes. dp_reset is low while rst_n is low, so
+                                           the fault also leaves a load running through a hard reset
+M43    ``tgl_fifo.sv`` 42                  the read pointer advances by 0, on the common FIFO that has held the entry
+                                           queue since 83516ac. The line serves every FIFO instance of the design
+M03    ``tgl_llr.sv`` 373                  ``tag[BEST_STAGE+1].beat`` for ``tag[BEST_STAGE].beat``, where the row had
+                                           stage 6 for stage 5
+M13    ``tgl_qrd.sv`` 445                  the beat index one lower, where the row had ``MAX_LAYERS + 2`` for
+                                           ``MAX_LAYERS + 1``
+M26    ``tgl_rot.sv`` 69                   the same text, on the same statement
+M57    ``tgl_regs.sv`` 371                 ``||`` for the first ``&&``, on the line without its ``apr_open`` term
+M64    ``tgl_ingress_apr.sv`` 200          ``s_apr_tvalid`` for ``!s_apr_tvalid``, on the rewritten ``waiting``
+=====  ==================================  ==========================================================================
+
+M08 survived the existing reset tests and both new ones of the first sweep, because its fault shows only when a hard reset of the minimum length starts within a few cycles after the scheduler begins a five-beat LLR load of a build with reduction. ``hard_reset_sweep_dense`` was written for that window and kills it. M43 is killed by ``top_iter_store_rescore``. M15, M19, M27 and M28 stay retired: the preparation advance of M15 is now two statements, the seq compare of M19 is gone, the rounding of M27 became a case of the QR unit's real entries, and M47 holds the fault of M28 on its new statement.
 
 The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. At 9e1ff3d they took every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picked the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
 
@@ -678,7 +694,7 @@ The wait code of STATUS was added after the random draws, so its rows M50 to M65
      --lines rtl/tgl_regs.sv:344-382,rtl/tgl_regs.sv:485-487,rtl/tgl_ingress.sv:164-183,rtl/tgl_ingress_apr.sv:199-200,rtl/tgl_egress.sv:413 \
      --tests top_status_wait,top_status_waits,top_iter_status_held,top_iter_status_wait,top_iter_status_second
 
-Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s), on the wait code before the fix of 0a6629b. That fix rewrote the lines of M57 and M64, which left the table in the merge 1080d26, and the other fourteen moved with their statements. The two rewritten lines carry no row.
+Each row runs its unit's own test and then the top-level tests that read the wait code. The line numbers are those of commit 9e1ff3d. Four rows survived the first run. Three are faults in the counts of rescore jobs (M60 to M62), which only a second rescore job can show, and M63 reports m_llr as held whenever its ready is low, with or without a beat. ``iter_status_second`` and the m_llr check of the status step were added for them, and all sixteen rows are killed at 98683eb (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=1``, 641 s), on the wait code before the fix of 0a6629b. That fix rewrote the lines of M57 and M64, which left the table in the merge 1080d26 and are back on the rewritten lines, and the other fourteen moved with their statements.
 
 Anchors
 -------
