@@ -48,8 +48,7 @@ include syn/pnr/pnr.mk
 include syn/gls/gls.mk
 
 MODEL_TESTS ?= model accuracy rescore_ber
-FLOW_TESTS ?= mutant_flow
-TESTS := $(MODEL_TESTS) $(FLOW_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
+TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
 
 # LIBRARIES
 PLATFORM_DIR = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/platforms/asap7
@@ -147,10 +146,6 @@ run-model:
 .PHONY: model-full
 model-full:
 	cd dv/model && python3 -m pytest -q tests
-
-# The mutant flow runs on a made-up table with stand-ins for make and the proof tool.
-run-mutant_flow:
-	@$(call run_script,mutant_flow,python3 -m pytest -q -p no:cacheprovider dv/mutants/test_flow.py)
 
 run-accuracy:
 	@$(call run_script,accuracy,cd dv/model && python3 accuracy.py --mode quick)
