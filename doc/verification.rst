@@ -619,7 +619,7 @@ The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RT
 * M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. ``make mutant-proofs MUTANTS=M40`` passed in 296 s at dc31684 on a shared machine. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0. Until dc31684 the proof of M40 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
 * M10 gives ``pend_ready`` of RE ingress a reset value of 1. A miter of ``tgl_ingress_re`` with the FIFO depth of ``tgl_ingress`` compares every port and every register that both copies hold, and ``pend_ready`` only while ``pend_valid`` is set, because ``trigger_go`` reads it only then. k-induction of depth 2 (smtbmc with bitwuzla) proves it for ``ITER_EN`` 1 and 0 from any common state, with both resets and every data input free in every cycle, so no reset length is assumed and nothing is cut. The cover task reaches a cycle after a reset in which the copies' ``pend_ready`` differ and a later trigger in both. ``make mutant-proofs MUTANTS=M10`` passed in 27 s at d627302. On scratch copies the proof fails in its base case on the fault of M09 and on ``pend_ready`` held at 1 outside reset as well. M10 had been waived from 1fea3be to a7cec1f on an argument with no proof, and ``waivers.tsv`` now holds no row.
 
-We also ran eqy on the RTL of 8672fb4 with the product RTL as gold and the mutated copy as gate, both read with read_slang and matched by name. On M32 the sat strategy (depth 5) proved all 24 partitions of ``tgl_invsqrt`` in 23 s, and the sby strategy alone (k-induction of depth 4, smtbmc with bitwuzla) proved them in 24 s. ``dv/mutants/equiv/M32.eqy`` holds the sby configuration, which the mutant flow does not run yet, so ``M32.ys`` is still the proof that ``make mutant-proofs`` runs. On scratch copies sby fails a valid pipe reset to ones, and neither strategy passes a pipe one stage short. On M10 (``ITER_EN`` 1, sat at depth 5, then sby at depth 2) eqy cut RE ingress into 10,676 partitions and reached the 15-minute limit with 2,668 proved and none failed. Matching by name makes ``pend_ready`` a compared point, and sby, run on that partition of the eqy run, fails it at step 1 of the base case, because the fault changes the register and is hidden only at the ports. sat had passed the same partition by induction, so the sat strategy is kept out of every proof. On M31 (sby at depth 4) eqy cut the loop into 9,060 partitions and reached a 10-minute limit with 1,010 proved, none failed, and the partitions of ``s3_valid`` not yet run. No row but M32 was proved, so the SymbiYosys miters of M10 and M31 stand, which let the faulty register differ where nothing reads it. M37 and M40 were not run with eqy. The equivalence checker's attempt on M10 and M32 is noted in ``tools/README.rst``.
+We also ran eqy on the RTL of 8672fb4 with the product RTL as gold and the mutated copy as gate, both read with read_slang and matched by name. On M32 the sat strategy (depth 5) proved all 24 partitions of ``tgl_invsqrt`` in 23 s, and the sby strategy alone (k-induction of depth 4, smtbmc with bitwuzla) proved them in 24 s. The mutant flow runs no eqy configuration, so ``M32.ys``, which proves the two copies equal from any common state, stays the row's proof, and the eqy runs are recorded here only. On scratch copies sby fails a valid pipe reset to ones, and neither strategy passes a pipe one stage short. On M10 (``ITER_EN`` 1, sat at depth 5, then sby at depth 2) eqy cut RE ingress into 10,676 partitions and reached the 15-minute limit with 2,668 proved and none failed. Matching by name makes ``pend_ready`` a compared point, and sby, run on that partition of the eqy run, fails it at step 1 of the base case, because the fault changes the register and is hidden only at the ports. sat had passed the same partition by induction, so the sat strategy is kept out of every proof. On M31 (sby at depth 4) eqy cut the loop into 9,060 partitions and reached a 10-minute limit with 1,010 proved, none failed, and the partitions of ``s3_valid`` not yet run. No row but M32 was proved, so the SymbiYosys miters of M10 and M31 stand, which let the faulty register differ where nothing reads it. M37 and M40 were not run with eqy. The equivalence checker's attempt on M10 and M32 is noted in ``tools/README.rst``.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
