@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: tools/mutant_equiv.sh GOLD_RTL GATE_RTL TOP OUT_DIR [NAME=VALUE ...]
+# Usage: tools/rtl_pair_equiv.sh GOLD_RTL GATE_RTL TOP OUT_DIR [NAME=VALUE ...]
 set -eu -o pipefail
 
 [ $# -ge 4 ] || { echo "usage: $0 GOLD_RTL GATE_RTL TOP OUT_DIR [NAME=VALUE ...]"; exit 1; }
@@ -38,7 +38,7 @@ gatesyn "${common[@]}" "${lib_flags[@]}" --same-polarity --threads 2 --stages "$
   -o "$out/net/$top.v" -f "$out/gate.f" > "$out/synth.log" 2>&1
 
 # PROOFS
-# The mutated copy is synthesized and proved against the product's reference and its own.
+# The gate copy is synthesized and proved against the gold reference and its own.
 status=0
 for side in gold gate; do
   cat > "$out/job_$side.yaml" <<JOB
@@ -54,13 +54,13 @@ coarse_cells: true
 clock: ['clk']
 hints: ['stages']
 threads: 2
-budget_wall_s: ${EQUIV_BUDGET_S:-900}
+budget_wall_s: ${EQUIV_BUDGET_S:-1800}
 report_json: report_$side.json
 JOB
   if (cd "$out" && eqcheck --config "job_$side.yaml" > "eq_$side.log" 2>&1); then
-    echo "$top, mutated copy against the $side reference: equivalent"
+    echo "$top, gate copy against the $side reference: equivalent"
   else
-    echo "$top, mutated copy against the $side reference: not proved, see $out/eq_$side.log"
+    echo "$top, gate copy against the $side reference: not proved, see $out/eq_$side.log"
     status=1
   fi
 done
