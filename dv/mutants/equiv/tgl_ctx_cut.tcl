@@ -2,17 +2,8 @@
 # bits as its only outputs. Arguments: RTL folder, name.
 set rtl [lindex $argv 0]
 set name [lindex $argv 1]
-set files {}
-foreach list {tgl_rtl.f tgl_macros_sim.f} {
-  set handle [open $rtl/$list]
-  foreach line [split [read $handle] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string index $line 0] eq "#"} continue
-    set index [string last "rtl/" $line]
-    lappend files $rtl/[string range $line [expr {$index + 4}] end]
-  }
-  close $handle
-}
+source [file dirname [info script]]/rtl_files.tcl
+set files [rtl_files $rtl {tgl_rtl.f tgl_macros_sim.f}]
 
 # The memories only carry data, so their wrapper is left empty.
 yosys read_slang --allow-toplevel-iface-ports --blackboxed-module tgl_ram_sp {*}$files --top tgl_ctx

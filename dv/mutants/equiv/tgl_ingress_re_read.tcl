@@ -3,15 +3,8 @@
 set rtl [lindex $argv 0]
 set name [lindex $argv 1]
 set iter [lindex $argv 2]
-set files {}
-set handle [open $rtl/tgl_rtl.f]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string index $line 0] eq "#"} continue
-  set index [string last "rtl/" $line]
-  lappend files $rtl/[string range $line [expr {$index + 4}] end]
-}
-close $handle
+source [file dirname [info script]]/rtl_files.tcl
+set files [rtl_files $rtl tgl_rtl.f]
 
 # FIFO depth as in tgl_ingress
 yosys read_slang --allow-toplevel-iface-ports {*}$files --top tgl_ingress_re -G FIFO_DEPTH=2 -G ITER_EN=$iter
