@@ -28,8 +28,6 @@ module tgl_lll
   mat_hdr_t out_hdr[ENGINES];
   lll_status_t out_status[ENGINES];
   logic [PREP_W-1:0] out_data[ENGINES];
-  logic out_take;
-  logic hold_free;
 
   // FINAL SIZE REDUCTION PORTS
   logic [ENGINES-1:0] final_start;
@@ -49,8 +47,6 @@ module tgl_lll
   recip_vec_t [ENGINES-1:0] engine_recip;
 
   assign prep_in.ready = in_ready[in_turn] && !reset;
-  assign hold_free = !prep_out.valid || prep_out.ready;
-  assign out_take = out_valid[out_turn] && hold_free;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -58,12 +54,12 @@ module tgl_lll
       out_turn <= 1'b0;
     end else begin
       if (prep_in.valid && prep_in.ready && prep_in.last) in_turn <= !in_turn;
-      if (out_take && out_last[out_turn]) out_turn <= !out_turn;
+      if (prep_out.valid && prep_out.ready && prep_out.last) out_turn <= !out_turn;
     end
   end
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    assign out_ready[engine] = out_turn == 1'(engine) && hold_free;
+    assign out_ready[engine] = out_turn == 1'(engine) && prep_out.ready;
 
     tgl_lll_engine u_engine (
         .clk             (clk),
@@ -122,21 +118,15 @@ module tgl_lll
       .group_tinv_row(group_tinv_row)
   );
 
-  // OUTPUT REGISTER
-  always_ff @(posedge clk) begin
-    if (reset) prep_out.valid <= 1'b0;
-    else if (hold_free) prep_out.valid <= out_valid[out_turn];
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_take) begin
-      prep_out.kind   <= out_kind[out_turn];
-      prep_out.index  <= out_index[out_turn];
-      prep_out.last   <= out_last[out_turn];
-      prep_out.hdr    <= out_hdr[out_turn];
-      prep_out.status <= out_status[out_turn];
-      prep_out.data   <= out_data[out_turn];
-    end
-  end
+  // OUTPUT SELECT
+  // Each engine sends its beats from its own output register, so only this select lies between those
+  // registers and the bounds unit.
+  assign prep_out.valid  = out_valid[out_turn];
+  assign prep_out.kind   = out_kind[out_turn];
+  assign prep_out.index  = out_index[out_turn];
+  assign prep_out.last   = out_last[out_turn];
+  assign prep_out.hdr    = out_hdr[out_turn];
+  assign prep_out.status = out_status[out_turn];
+  assign prep_out.data   = out_data[out_turn];
 
 endmodule

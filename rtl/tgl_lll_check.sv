@@ -2,38 +2,47 @@
 module tgl_lll_check
   import tgl_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          dp_reset,
-    input logic                          in_valid,
-    input logic                          in_ready,
-    input logic                          in_last,
-    input prep_kind_e                    in_kind,
-    input logic        [       3:0]      in_index,
-    input mat_hdr_t                      in_hdr,
-    input logic        [PREP_W-1:0]      in_data,
-    input logic                          out_valid,
-    input logic                          out_ready,
-    input logic                          out_last,
-    input prep_kind_e                    out_kind,
-    input logic        [       3:0]      out_index,
-    input mat_hdr_t                      out_hdr,
-    input lll_status_t                   out_status,
-    input logic        [PREP_W-1:0]      out_data,
-    input logic        [       1:0]      log_valid,      // per engine
-    input logic        [       1:0]      log_ready,
-    input logic        [       1:0][2:0] log_count,
-    input logic        [       1:0]      reduce_we,
-    input logic        [       1:0]      swap_we,
-    input logic        [       1:0]      group_we,
-    input logic        [       1:0]      final_start,
-    input logic        [       1:0]      final_resolve,  // a group is made or dropped
-    input logic        [       1:0]      final_done,
-    input logic        [       1:0][4:0] engine_n,
-    input logic        [       1:0]      loop_resolve,   // loop stage 5 valid
-    input logic        [       1:0]      loop_stage4,
-    input logic        [       1:0]      loop_stage2,
-    input logic        [       1:0]      recip_we
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 dp_reset,
+    input logic                                 in_valid,
+    input logic                                 in_ready,
+    input logic                                 in_last,
+    input prep_kind_e                           in_kind,
+    input logic        [       3:0]             in_index,
+    input mat_hdr_t                             in_hdr,
+    input logic        [PREP_W-1:0]             in_data,
+    input logic                                 out_valid,
+    input logic                                 out_ready,
+    input logic                                 out_last,
+    input prep_kind_e                           out_kind,
+    input logic        [       3:0]             out_index,
+    input mat_hdr_t                             out_hdr,
+    input lll_status_t                          out_status,
+    input logic        [PREP_W-1:0]             out_data,
+    input logic        [       1:0]             log_valid,      // per engine
+    input logic        [       1:0]             log_ready,
+    input logic        [       1:0][       2:0] log_count,
+    input logic        [       1:0]             reduce_we,
+    input logic        [       1:0]             swap_we,
+    input logic        [       1:0]             group_we,
+    input logic        [       1:0]             final_start,
+    input logic        [       1:0]             final_resolve,  // a group is made or dropped
+    input logic        [       1:0]             final_done,
+    input logic        [       1:0][       4:0] engine_n,
+    input logic        [       1:0]             loop_resolve,   // loop stage 5 valid
+    input logic        [       1:0]             loop_stage4,
+    input logic        [       1:0]             loop_stage2,
+    input logic        [       1:0]             recip_we,
+    input logic        [       1:0]             engine_valid,   // engine output registers
+    input logic        [       1:0]             engine_ready,
+    input logic        [       1:0]             engine_last,
+    input prep_kind_e  [       1:0]             engine_kind,
+    input logic        [       1:0][       3:0] engine_index,
+    input mat_hdr_t    [       1:0]             engine_hdr,
+    input lll_status_t [       1:0]             engine_status,
+    input logic        [       1:0][PREP_W-1:0] engine_data,
+    input logic                                 out_turn
 );
 
   localparam int LEVELS = MAX_LEVELS;
@@ -195,6 +204,48 @@ module tgl_lll_check
   assert property (@(posedge clk) disable iff (reset)
       out_valid && out_beat != 0 |-> out_hdr == out_hdr_held && out_status == out_status_held)
   else $error("header or status changed within an output context");
+
+  // ENGINE OUTPUT REGISTERS
+  // An engine's output register may take the first beat of its context before its turn, and holds it
+  // until the dispatch turns to that engine.
+  for (genvar engine = 0; engine < 2; engine++) begin : g_output
+    int beat;
+
+    always_ff @(posedge clk) begin
+      if (reset) beat <= 0;
+      else if (engine_valid[engine] && engine_ready[engine]) begin
+        beat <= engine_last[engine] ? 0 : beat + 1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (reset)
+        engine_valid[engine] && !engine_ready[engine] |=> engine_valid[engine] && $stable(
+        {
+          engine_kind[engine],
+          engine_index[engine],
+          engine_last[engine],
+          engine_hdr[engine],
+          engine_status[engine],
+          engine_data[engine]
+        }
+    ))
+    else $error("engine %0d output beat changed while stalled", engine);
+
+    assert property (@(posedge clk) disable iff (reset) engine_ready[engine] |-> out_turn == 1'(engine))
+    else $error("engine %0d output released out of its turn", engine);
+
+    assert property (@(posedge clk) disable iff (reset)
+        engine_valid[engine] |-> engine_kind[engine] == out_kind_of(
+        beat
+    ) && int'(engine_index[engine]) == out_index_of(
+        beat
+    ) && engine_last[engine] == (beat == PREP_BEATS_LLL - 1))
+    else $error("engine %0d output beat %0d out of order", engine, beat);
+  end
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid == engine_valid[out_turn] && out_ready == engine_ready[out_turn])
+  else $error("reduction output handshake is not that of the engine in turn");
 
   // CONTEXT ORDER
   // Each context leaves with the header it came with, in arrival order.
@@ -381,5 +432,14 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .loop_resolve ({g_engine[1].u_engine.u_loop.s5_valid, g_engine[0].u_engine.u_loop.s5_valid}),
     .loop_stage4  ({g_engine[1].u_engine.u_loop.s4_valid, g_engine[0].u_engine.u_loop.s4_valid}),
     .loop_stage2  ({g_engine[1].u_engine.u_loop.s2_valid, g_engine[0].u_engine.u_loop.s2_valid}),
-    .recip_we     ({g_engine[1].u_engine.recip_we, g_engine[0].u_engine.recip_we})
+    .recip_we     ({g_engine[1].u_engine.recip_we, g_engine[0].u_engine.recip_we}),
+    .engine_valid (out_valid),
+    .engine_ready (out_ready),
+    .engine_last  (out_last),
+    .engine_kind  ({out_kind[1], out_kind[0]}),
+    .engine_index ({out_index[1], out_index[0]}),
+    .engine_hdr   ({out_hdr[1], out_hdr[0]}),
+    .engine_status({out_status[1], out_status[0]}),
+    .engine_data  ({out_data[1], out_data[0]}),
+    .out_turn     (out_turn)
 );

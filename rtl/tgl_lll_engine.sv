@@ -37,13 +37,9 @@ module tgl_lll_engine
     output recip_vec_t                recip
 );
 
-  localparam int BEAT_W = $clog2(PREP_BEATS_LLL);
   localparam int T_BEAT_ROWS = PREP_W / (DIM * T_W);
   localparam int T_BEATS = DIM / T_BEAT_ROWS;
-  localparam int BEAT_T = T_BEATS;
-  localparam int BEAT_DIAG = 2 * T_BEATS;
-  localparam int BEAT_RCOL = BEAT_DIAG + 2;
-  localparam int BEAT_QROW = BEAT_RCOL + DIM;
+  localparam int DIAG_BEATS = 2;
   localparam int T_ROW_W = DIM * T_W;
 
   typedef enum logic [2:0] {
@@ -59,7 +55,10 @@ module tgl_lll_engine
   logic load_open;
   logic take;
   logic first_beat;
-  logic [BEAT_W-1:0] beat;
+  prep_kind_e unload_kind;  // next beat to unload
+  logic [DIM_W-1:0] unload_part;
+  logic unload_last;
+  logic unload_take;
   mat_hdr_t hdr;
   logic loop_start;
   logic loop_done;
@@ -87,7 +86,6 @@ module tgl_lll_engine
     if (reset) begin
       state       <= ENGINE_IDLE;
       load_open   <= 1'b1;
-      beat        <= '0;
       loop_start  <= 1'b0;
       final_start <= 1'b0;
     end else begin
@@ -106,14 +104,9 @@ module tgl_lll_engine
         ENGINE_FINAL: if (final_done && !final_start) state <= ENGINE_DRAIN;
         ENGINE_DRAIN: if (!load_open && !qrot_busy) state <= ENGINE_UNLOAD;
         ENGINE_UNLOAD: begin
-          if (out_ready) begin
-            if (beat == BEAT_W'(PREP_BEATS_LLL - 1)) begin
-              beat      <= '0;
-              state     <= ENGINE_IDLE;
-              load_open <= 1'b1;
-            end else begin
-              beat <= beat + 1'b1;
-            end
+          if (unload_take && unload_last) begin
+            state     <= ENGINE_IDLE;
+            load_open <= 1'b1;
           end
         end
         default:      state <= ENGINE_IDLE;
@@ -338,52 +331,102 @@ module tgl_lll_engine
   end
 
   // UNLOAD
-  logic [DIM_W-1:0] part;
+  // The next beat is counted by its kind and index, so the array multiplexer is selected straight from
+  // flops, and the beat leaves from the output register. That register can hold the first beat of a
+  // context while the other engine is still unloading.
+  prep_kind_e next_kind;
+  logic [DIM_W-1:0] next_part;
+  logic [PREP_W-1:0] unload_beat;
+  lll_status_t status;
 
-  assign unload_row = DIM_W'(beat - BEAT_W'(BEAT_QROW));
+  assign unload_take = state == ENGINE_UNLOAD && (!out_valid || out_ready);
+  assign unload_last = unload_kind == PREP_QROW && unload_part == DIM_W'(DIM - 1);
+  assign unload_row  = unload_part;
 
   always_comb begin
-    out_data = '0;
-    part = '0;
-    if (beat < BEAT_W'(BEAT_T)) begin
-      out_kind = PREP_TINV;
-      part = DIM_W'(beat);
-      for (int row = 0; row < T_BEAT_ROWS; row++) begin
-        out_data[T_ROW_W*row+:T_ROW_W] = tinv_mat[DIM_W'(T_BEAT_ROWS*part+row)];
+    next_kind = unload_kind;
+    next_part = unload_part + 1'b1;
+    case (unload_kind)
+      PREP_TINV: begin
+        if (unload_part == DIM_W'(T_BEATS - 1)) begin
+          next_kind = PREP_T;
+          next_part = '0;
+        end
       end
-    end else if (beat < BEAT_W'(BEAT_DIAG)) begin
-      out_kind = PREP_T;
-      part = DIM_W'(beat - BEAT_W'(BEAT_T));
-      for (int row = 0; row < T_BEAT_ROWS; row++) begin
-        out_data[T_ROW_W*row+:T_ROW_W] = t_mat[DIM_W'(T_BEAT_ROWS*part+row)];
+      PREP_T: begin
+        if (unload_part == DIM_W'(T_BEATS - 1)) begin
+          next_kind = PREP_DIAG;
+          next_part = '0;
+        end
       end
-    end else if (beat == BEAT_W'(BEAT_DIAG)) begin
-      out_kind = PREP_DIAG;
-      out_data[DIM*RECIP_W-1:0] = recip;
-    end else if (beat == BEAT_W'(BEAT_DIAG + 1)) begin
-      out_kind = PREP_DIAG;
-      part = DIM_W'(1);
-      out_data[DIM*DATA_W-1:0] = d;
-    end else if (beat < BEAT_W'(BEAT_QROW)) begin
-      out_kind = PREP_RCOL;
-      part = DIM_W'(beat - BEAT_W'(BEAT_RCOL));
-      for (int row = 0; row < DIM; row++) out_data[DATA_W*row+:DATA_W] = r_mat[row][part];
-    end else begin
-      out_kind = PREP_QROW;
-      part = DIM_W'(beat - BEAT_W'(BEAT_QROW));
-      out_data = unload_data;
+      PREP_DIAG: begin
+        if (unload_part == DIM_W'(DIAG_BEATS - 1)) begin
+          next_kind = PREP_RCOL;
+          next_part = '0;
+        end
+      end
+      PREP_RCOL: if (unload_part == DIM_W'(DIM - 1)) next_kind = PREP_QROW;
+      default:   if (unload_part == DIM_W'(DIM - 1)) next_kind = PREP_TINV;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      unload_kind <= PREP_TINV;
+      unload_part <= '0;
+    end else if (unload_take) begin
+      unload_kind <= next_kind;
+      unload_part <= next_part;
     end
   end
 
-  assign out_valid = state == ENGINE_UNLOAD;
-  assign out_index = 4'(part);
-  assign out_last  = beat == BEAT_W'(PREP_BEATS_LLL - 1);
-  assign out_hdr   = hdr;
+  always_comb begin
+    unload_beat = '0;
+    case (unload_kind)
+      PREP_TINV: begin
+        for (int row = 0; row < T_BEAT_ROWS; row++) begin
+          unload_beat[T_ROW_W*row+:T_ROW_W] = tinv_mat[DIM_W'(T_BEAT_ROWS*unload_part+row)];
+        end
+      end
+      PREP_T: begin
+        for (int row = 0; row < T_BEAT_ROWS; row++) begin
+          unload_beat[T_ROW_W*row+:T_ROW_W] = t_mat[DIM_W'(T_BEAT_ROWS*unload_part+row)];
+        end
+      end
+      PREP_DIAG: begin
+        if (unload_part[0]) unload_beat[DIM*DATA_W-1:0] = d;
+        else unload_beat[DIM*RECIP_W-1:0] = recip;
+      end
+      PREP_RCOL: begin
+        for (int row = 0; row < DIM; row++) begin
+          unload_beat[DATA_W*row+:DATA_W] = r_mat[row][unload_part];
+        end
+      end
+      default: unload_beat = unload_data;
+    endcase
+  end
 
   always_comb begin
-    out_status = loop_status;
-    out_status.overflow = loop_status.overflow || final_overflow;
-    out_status.degenerate = loop_status.degenerate || final_degenerate;
+    status = loop_status;
+    status.overflow = loop_status.overflow || final_overflow;
+    status.degenerate = loop_status.degenerate || final_degenerate;
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk) begin
+    if (reset) out_valid <= 1'b0;
+    else if (!out_valid || out_ready) out_valid <= state == ENGINE_UNLOAD;
+  end
+
+  always_ff @(posedge clk) begin
+    if (unload_take) begin
+      out_kind   <= unload_kind;
+      out_index  <= 4'(unload_part);
+      out_last   <= unload_last;
+      out_hdr    <= hdr;
+      out_status <= status;
+      out_data   <= unload_beat;
+    end
   end
 
 endmodule
