@@ -192,6 +192,8 @@ Lattice reduction
 
 ``tgl_lll`` sits between the QR array and the bounds unit in the reduction builds. It takes the real-form QR beats of a context, reduces the leading ``2L`` dimensions and sends the four beats of ``T^-1`` and the four of ``T`` ahead of the reduced reciprocals, displacement, columns and rows. Two engines take contexts in turn, and contexts leave in the order they came. Each engine holds R, T, T^-1, the displacement and the 16 reciprocals in flops and loads the beats straight into them, so the loop starts when RCOL 15 arrives, about 16 cycles before the last beat of the context.
 
+Each engine sends its beats from an output register of its own. A counter holds the kind and index of the next beat and selects the arrays and the row of the Q store straight from its flops, so the multiplexer of R, T, T^-1, the reciprocals, the displacement and Q lies between two registers. The output register can take the first beat of a context while the other engine is still unloading, and it holds that beat until the dispatch turns to its engine. The dispatch has no output register. It passes the beats of the engine in turn through a 2:1 select and gives the ready of the bounds unit to that engine only. The output of ``tgl_lll`` is therefore a path across units, from an engine's output register through one select level in the dispatch into ``tgl_bounds``. The unit checker asserts that an engine holds a stalled beat, that only the engine in turn is released and that each engine sends its beats in order.
+
 The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
 
 The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
@@ -225,13 +227,13 @@ n - 1  final size reduction group, with or without overflow            4
 a      wait for the engine's group slot                                0 to 3
 =====  ==============================================================  ========
 
-The other 38 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the drain, the 42 unload beats and the output register.
+The other 38 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the drain, the 42 unload beats and the engine's output register.
 
 A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 41`` cycles, which is 547 at ``n = 16`` and ``C = 16``.
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 547 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547 (``make test`` at 9e1ff3d). We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547 (``make run-unit_lll`` at b093cc1). We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
@@ -321,6 +323,24 @@ lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`
 The release pass (``make pnr`` at 56e61b3) repeated the second attempt's floorplan under the 30 % shares. The engine was again synthesized to 44,053 cells, the clock tree repair left the unload path to ``out_data`` 988 ps short of setup at WC, and global routing stopped with 89,179 tracks short on 74,198 gcell edges after its 30 extra rounds, after 1,521 s of the flow. These are its best figures.
 
 The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
+
+Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. The engine has not been laid out since. Counted from the RTL, each engine holds these registers for its unload:
+
+=================  ====  ==========================
+Register           Bits  Content
+=================  ====  ==========================
+``out_data``       512   beat
+``out_hdr``        119   header of the context
+``out_status``     11    reduction status
+``out_kind``       3     kind of the beat
+``out_index``      4     index of the beat
+``out_last``       1     last beat of the context
+``out_valid``      1     beat valid
+``unload_kind``    3     kind of the next beat
+``unload_part``    4     index of the next beat
+=================  ====  ==========================
+
+The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits. The seven output fields (651 bits) replace the output register of the dispatch, and the counter is one bit wider than the beat counter it replaces, so each engine has 652 registers more and ``tgl_lll`` 653 more than at e98c449.
 
 QR array
 ~~~~~~~~
