@@ -60,7 +60,7 @@ TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_spl
 # resets of two cycles in mid-traffic, swept across a job's work and at power-up (irq_errors is written in the
 # testbench around its own case).
 TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short irq_errors hard_reset_sweep \
-  hard_reset_sweep_dense power_up_min_reset
+  hard_reset_sweep_dense power_up_min_reset reset_first_cycle status_edges
 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a

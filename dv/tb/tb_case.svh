@@ -26,6 +26,7 @@ class tb_case;
   int overlaps;  // pairs of jobs with different layer counts that must meet in the block
   bit steady;  // s_re must take one RE every RE_INTERVAL cycles after the first
   int first_reset_cycles;  // 0 keeps the power-up reset of every test
+  bit first_early;  // the first phase presents its beats through the power-up reset
   bit sweep;  // the cuts by cycle count must meet an open m_llr job and a partly taken matrix
   bit ch_gaps_given;
   bit re_gaps_given;
@@ -67,6 +68,7 @@ class tb_case;
     logic [31:0] shadow_cfg = '0;
     logic [31:0] shadow_tag = '0;
     int phase = 0;
+    bit early = 0;
     if (fd == 0) return 0;
     while ($fgets(line, fd) > 0) begin
       host_cmd_t command;
@@ -115,6 +117,16 @@ class tb_case;
         endcase
       end
       if (op == "PHASE") phase = int'(command.arg0) + 1;
+
+      // A hard reset clears the shadows, and an early one carries the testbench's JOB_TAG write.
+      if (op == "EARLY") early = 1;
+      if (op == "SOFT_RESET") early = 0;
+      if (op == "HARD_RESET") begin
+        shadow_prb = '0;
+        shadow_cfg = '0;
+        shadow_tag = early ? EARLY_RESET_TAG : '0;
+        early = 0;
+      end
     end
     $fclose(fd);
     return 1;
@@ -146,6 +158,7 @@ class tb_case;
         "overlaps": overlaps = value.atoi();
         "steady": steady = (value.atoi() != 0);
         "first_reset_cycles": first_reset_cycles = value.atoi();
+        "first_early": first_early = (value.atoi() != 0);
         "sweep": sweep = (value.atoi() != 0);
         default: ;
       endcase

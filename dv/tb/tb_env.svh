@@ -29,6 +29,8 @@ class tb_env;
   int ch_matrix_period;  // release one matrix per this many cycles, 0 for no pacing
   bit ch_bank_wait;  // hold a job's matrices until the earlier job on its contexts has left m_llr
   longint done_timeout = 400000;
+  string case_loaded;  // the case that the power-up reset loaded to present its beats
+  int pacing_phase = -1;  // the phase whose matrices the channel source paces
 
   // RESET CHECKS
   bit early_next;  // the next phase presents its first beats in the first cycle after the coming reset
@@ -135,6 +137,7 @@ class tb_env;
   // exactly that many edges, and every other test keeps the reset of 16 cycles after the first edge.
   task automatic power_up(string case_name);
     int cycles = 0;
+    bit early = 0;
     if (case_name != "") begin
       string root = "build/tb/cases";
       tb_case settings;
@@ -142,12 +145,22 @@ class tb_env;
       settings = new({root, "/", case_name});
       settings.load_settings("settings.txt");
       cycles = settings.first_reset_cycles;
+      early = settings.first_early;
     end
     if (cycles == 0) begin
       hard_reset(16);
       return;
     end
     if (sys.rst_n !== 1'b0) fail("rst_n is not low at power-up");
+
+    // The first phase presents its beats from time zero, so they are held through the reset.
+    if (early) begin
+      if (!load_case(case_name)) return;
+      case_loaded = case_name;
+      fork
+        start_early(1);
+      join_none
+    end
     repeat (cycles) @(posedge sys.clk);
     sys.rst_n <= 1;
     first_cycle = 1;
@@ -237,7 +250,7 @@ class tb_env;
         sys.rst_n <= 1;
         release_cycle = sys.cycle;
       end
-      host.write(REG_JOB_TAG, 32'h0000_00A5, 4'hF, write_response, 0, 0);
+      host.write(REG_JOB_TAG, EARLY_RESET_TAG, 4'hF, write_response, 0, 0);
       host.read(REG_ID, id, read_response, 0);
     join
     note($sformatf("rst_n high from cycle %0d, register write taken at cycle %0d, read at cycle %0d", release_cycle,
@@ -247,7 +260,7 @@ class tb_env;
     if (write_response !== RESP_OKAY) fail($sformatf("write presented through the reset answered %b", write_response));
     if (read_response !== RESP_OKAY || id !== ID_VALUE)
       fail($sformatf("read of ID presented through the reset gave 0x%08h, response %b", id, read_response));
-    host.read_check(REG_JOB_TAG, 32'h0000_00A5, '1, RESP_OKAY, "JOB_TAG written across the reset");
+    host.read_check(REG_JOB_TAG, EARLY_RESET_TAG, '1, RESP_OKAY, "JOB_TAG written across the reset");
   endtask
 
   // Starts the next phase at once, so that its first beats are presented in the first cycle after the reset, or
@@ -264,10 +277,34 @@ class tb_env;
     if (!ldpc.holding && ldpc.queue.size() > 0) ldpc.present();
     presented = int'({ldpc.holding, re.holding, ch.holding});
     wanted = int'({ldpc.holding || ldpc.pending > 0, !re.idle(), !ch.idle()});
+    fork
+      note_first_beats(early_phase, wanted);
+    join_none
     note($sformatf("phase %0d presents s_apr s_re s_ch %03b from cycle %0d", early_phase, presented[2:0], sys.cycle));
     if (presented != wanted)
       fail($sformatf("phase %0d has beats on s_apr s_re s_ch %03b but presented %03b in the first cycle", early_phase,
                      wanted[2:0], presented[2:0]));
+  endtask
+
+  // Notes the cycle in which each early stream of a phase takes its first beat, counted from the first cycle
+  // with rst_n high after a hard reset, or from the cycle that took the RESTART write.
+  task automatic note_first_beats(int number, int streams);
+    longint from_cycle;
+    longint first[3] = '{-1, -1, -1};
+    longint apr_base = ldpc.beats_taken;
+    while (!sys.rst_n) @(posedge sys.clk);
+    from_cycle = sys.cycle;
+    repeat (4000) begin
+      @(posedge sys.clk);
+      if (phase != number) return;
+      if (first[0] < 0 && ch.first_cycle >= 0) first[0] = ch.first_cycle;
+      if (first[1] < 0 && re.first_cycle >= 0) first[1] = re.first_cycle;
+      if (first[2] < 0 && ldpc.beats_taken > apr_base) first[2] = sys.cycle;
+      if ((first[0] >= 0 || !streams[0]) && (first[1] >= 0 || !streams[1]) && (first[2] >= 0 || !streams[2])) break;
+    end
+    note($sformatf("phase %0d: first beats taken %0d (s_ch), %0d (s_re) and %0d (s_apr) cycles after cycle %0d",
+                   number, first[0] < 0 ? -1 : first[0] - from_cycle, first[1] < 0 ? -1 : first[1] - from_cycle,
+                   first[2] < 0 ? -1 : first[2] - from_cycle, from_cycle));
   endtask
 
   // INPUTS STALLED BEFORE A SOFT RESET
@@ -629,6 +666,8 @@ class tb_env;
     tcase.beats_of_phase(phase, 1, beats);
     re.add(beats);
     re.stalled = measure_latency;
+    pacing_phase = phase;
+    if (ch_bank_wait || ch_matrix_period > 0) ch.stalled = 0;
     if (ch_bank_wait)
       fork
         pace_by_bank();
@@ -668,11 +707,14 @@ class tb_env;
   // The stall is set at the falling edge, ahead of the rising edge where the source picks its next beat.
   task automatic pace_matrices();
     longint start = sys.cycle;
-    ch.stalled = 0;
+    int owner = phase;
     while (!ch.idle()) begin
       int next_matrix;
       bit between_matrices;
       @(negedge sys.clk);
+
+      // A reset that starts the next phase hands the source to the pacing of that phase.
+      if (pacing_phase != owner) return;
       next_matrix = ch.tlast_cycles.size() + int'(ch.holding && ch.current.last);
       between_matrices = ch.holding ? ch.current.last : (ch.first_cycle < 0 || ch.current.last);
       ch.stalled = between_matrices && sys.cycle < start + longint'(next_matrix) * ch_matrix_period;

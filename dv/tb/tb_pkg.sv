@@ -33,6 +33,9 @@ package tb_pkg;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h1;
   localparam logic [31:0] CTRL_RESTART = 32'h2;
 
+  // JOB_TAG written through an early hard reset, which the model takes as the register's value after it
+  localparam logic [31:0] EARLY_RESET_TAG = 32'h0000_00A5;
+
   localparam int PHASE_RUNNING = 0;
   localparam int PHASE_DRAINING = 1;
   localparam int PHASE_SOFT_RESET = 2;

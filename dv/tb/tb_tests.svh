@@ -42,6 +42,8 @@ class tb_tests;
         script("iter_apr_held_credits");
       end
       "hard_reset_sweep": hard_reset_sweep();
+      "reset_first_cycle": script("reset_first_cycle");
+      "status_edges": status_edges();
       default: begin
         env.extra_backpressure = is_backpressure(name);
         script(case_name(name));
@@ -74,9 +76,26 @@ class tb_tests;
     env.run_script();
   endtask
 
+  // A case whose first phase is presented through the power-up reset is loaded by then.
   task automatic script(string case_name);
-    if (!env.load_case(case_name)) return;
+    if (env.case_loaded != case_name && !env.load_case(case_name)) return;
     env.run_script();
+  endtask
+
+  // Settings that must hold from the power-up reset on
+  task automatic setup(string name);
+    case (name)
+      // FIRST CYCLE AFTER EVERY RESET
+      // Every stream presents its beats through each reset and runs at full rate after it, s_ch at one matrix
+      // per target interval, so every context is timed against the limit. The host adds no delays, so the
+      // first push follows each reset as closely as the register interface allows.
+      "reset_first_cycle": begin
+        env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
+        env.gap_limit = 0;
+        host.max_delay = 0;
+      end
+      default: ;
+    endcase
   endtask
 
   // FULL CARRIER
@@ -200,6 +219,9 @@ class tb_tests;
       seen = (value[6:4] == 3'd1);
     end
     if (!seen) fail($sformatf("STATUS waits on %0d with a job short of its matrices, expected 1 (s_ch)", value[6:4]));
+  endtask
+
+  task automatic status_edges();
   endtask
 
   // REGISTERS

@@ -156,6 +156,7 @@ module tb_top;
     env.job_depth = JOB_DEPTH;
     env.start();
     tests = new(env);
+    tests.setup(test_name);
     env.power_up(tests.case_name(test_name));
 
     if (test_name == "") fail("no +test=NAME given");

@@ -41,9 +41,10 @@ CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch
              "decoder", "reach", "count_re_in", "overlaps", "steady", "first_reset_cycles", "reset_values",
              "sweep"}
 PHASE_KEYS = {"jobs", "start", "end", "cut_after_beats", "cut_after_cycles", "cut_from", "reset_cycles",
-              "cut_in_prep", "stall_inputs", "early_streams", "readback"}
+              "cut_in_prep", "stall_inputs", "early_streams", "readback", "push_first"}
 STREAM_BITS = {"s_ch": 1, "s_re": 2, "s_apr": 4}
 CUT_FROM = ("s_ch", "m_llr")  # the first beat of the phase that a cut by cycles counts from
+EARLY_RESET_TAG = 0xA5  # JOB_TAG that the testbench writes through an early hard reset
 SHADOW_RESET = {"JOB_PRB": 0, "JOB_CFG": 0, "JOB_LLL": 16, "JOB_WIN": 0, "JOB_TAG": 0}
 RESET_VALUES = [("ID", ID_VALUE), ("CTRL", 0), ("STATUS", 0x4), ("ERROR", 0), ("EVENT", 0), ("IRQ_ERR_EN", 0),
                 ("IRQ_EVT_EN", 0), ("JOB_PRB", 0), ("JOB_CFG", 0), ("JOB_LLL", 16), ("JOB_WIN", 0), ("JOB_TAG", 0),
@@ -379,30 +380,45 @@ def run_case(case, out_dir, lr=True, iter_en=True):
     window = iter_pass.Window()
     decoder = iter_pass.DecoderPlan(case.get("decoder"))
     summary = {"name": case.get("name", ""), "jobs": []}
-    host_read(host, "BUILD", int(lr) | (int(iter_en) << 1), 0x3)
-    if case.get("reset_values"):
-        reset_reads(host)
-
     phases = case.get("phases") or [{"jobs": case["jobs"]}]
-    check_phases(phases)
+    check_phases(phases, "first_reset_cycles" in case)
+
+    # A first phase that presents its beats through the power-up reset pushes its first job before any read.
+    power_up_early = bool(phases[0].get("early_streams"))
+    if power_up_early and case.get("reset_values"):
+        raise ValueError("the reset values cannot be read before the pushes of a phase presented at power-up")
+    first_reads = []
+    host_read(first_reads, "BUILD", int(lr) | (int(iter_en) << 1), 0x3)
+    if case.get("reset_values"):
+        reset_reads(first_reads)
+    if not power_up_early:
+        host.extend(first_reads)
     totals = {"res_out": 0, "jobs_done": 0, "matrices": 0, "error": 0, "accepted": 0, "lll_cap": 0, "unknown": 0,
               "res_in": 0}
     counters_known = True
     shadows = dict(SHADOW_RESET)
     for phase_index, phase in enumerate(phases):
         start = phase.get("start")
-        if phase.get("early_streams"):
+        # The testbench starts a first phase early through the power-up reset from its settings.
+        if phase.get("early_streams") and start:
             host.append("EARLY")
+        after_pushes = []
         if start == "hard_reset":
             host.append("HARD_RESET {}".format(phase.get("reset_cycles", 8)))
-            host_read(host, "ID", ID_VALUE)
+            # A phase that pushes first reads after its pushes, so that its first push follows the reset closely.
+            reads = after_pushes if phase.get("push_first") else host
+            host_read(reads, "ID", ID_VALUE)
             if case.get("reset_values"):
                 # The testbench writes JOB_TAG while an early reset is still low.
-                reset_reads(host, skip=("ID", "JOB_TAG") if phase.get("early_streams") else ("ID",))
+                reset_reads(reads, skip=("ID", "JOB_TAG") if phase.get("early_streams") else ("ID",))
             totals = {key: 0 for key in totals}
             counters_known = True
             shadows = dict(SHADOW_RESET)
+            if phase.get("early_streams"):
+                shadows["JOB_TAG"] = EARLY_RESET_TAG
             window.clear()
+        elif phase_index == 0 and power_up_early:
+            after_pushes = first_reads
         elif start == "soft_reset":
             host.append("SOFT_RESET")
             window.clear()
@@ -412,8 +428,9 @@ def run_case(case, out_dir, lr=True, iter_en=True):
         prepared = None
         readback_jobs = {}
         # The job registers survive a soft reset, so the first job after one writes only those that differ and
-        # its push can go out in the first cycle after the restart.
-        only_changes = start == "soft_reset" and phase.get("early_streams")
+        # its push can go out in the first cycle after the restart. A phase that pushes first does the same after
+        # a hard reset, whose values of the job registers are known.
+        only_changes = (start == "soft_reset" and phase.get("early_streams")) or phase.get("push_first")
         for raw in phase["jobs"]:
             job = job_defaults(raw)
             for name, value in descriptor_writes(job):
@@ -475,6 +492,7 @@ def run_case(case, out_dir, lr=True, iter_en=True):
             summary["jobs"][-1].update({key: stats[key] for key in SEARCH_KEYS if key in stats})
 
         host.append("PHASE {}".format(phase_index))
+        host.extend(after_pushes)
         readback = ReadbackPlan(readback_jobs, lr)
         if phase.get("readback"):
             host.extend(readback.lines(phase["readback"]))
@@ -524,6 +542,8 @@ def run_case(case, out_dir, lr=True, iter_en=True):
                 "steady {}".format(int(bool(case.get("steady"))))]
     if "first_reset_cycles" in case:
         settings.append("first_reset_cycles {}".format(case["first_reset_cycles"]))
+    if power_up_early:
+        settings.append("first_early 1")
     if case.get("sweep"):
         settings.append("sweep 1")
     files = {"host.txt": host, "s_ch.txt": s_ch.lines, "s_re.txt": s_re.lines, "m_llr.txt": expected,
@@ -548,9 +568,9 @@ def _phase_beats(stream, phase_index):
     return sum(1 for line in lines if line.startswith(prefix))
 
 
-def check_phases(phases):
+def check_phases(phases, power_up_reset=False):
     """Reset options of the phases: the phase that a reset cuts names what it waits for, and the next one how
-    it starts."""
+    it starts. With power_up_reset the first phase may present its beats through the power-up reset."""
     for index, phase in enumerate(phases):
         unknown = set(phase) - PHASE_KEYS
         if unknown:
@@ -559,10 +579,13 @@ def check_phases(phases):
         if phase.get("end") and phase.get("end") != following:
             raise ValueError("phase {} ends with {} and the next starts with {}".format(index, phase.get("end"),
                                                                                       following))
-        if phase.get("early_streams") and phase.get("start") not in ("hard_reset", "soft_reset"):
+        power_up = index == 0 and power_up_reset and not phase.get("start")
+        if phase.get("early_streams") and phase.get("start") not in ("hard_reset", "soft_reset") and not power_up:
             raise ValueError("phase {} presents its beats early but follows no reset".format(index))
         if phase.get("stall_inputs") and following != "soft_reset":
             raise ValueError("phase {} stalls its inputs but no soft reset follows".format(index))
+        if phase.get("push_first") and not phase.get("early_streams"):
+            raise ValueError("phase {} pushes first but presents no beats early".format(index))
         if phase.get("readback") and (phase.get("end") or phase.get("early_streams")):
             raise ValueError("phase {} reads contexts back, so it must run to the end without a reset".format(index))
         if ("cut_after_cycles" in phase or "cut_from" in phase) and phase.get("end") != "hard_reset":
