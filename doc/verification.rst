@@ -275,6 +275,20 @@ power_up_min_reset                     rst_n low for exactly two cycles from the
                                        register's reset value, then detect, store and rescore jobs (rejected
                                        without the iterative pass), a rescore of never-written window
                                        entries, a reused bank and PRB 272
+reset_first_cycle                      every input stream presented from the first cycle of a two-cycle
+                                       power-up reset, of a two-cycle rst_n and of the restart after a soft
+                                       reset, each reset cut into a cap-heavy preparation, with detect, store
+                                       and rescore jobs (rejected without the iterative pass), s_ch paced at
+                                       one matrix per 336 cycles without gaps, s_re, s_apr and m_llr at full
+                                       rate, the first push written as soon as the host can, every context
+                                       timed against 1,024 cycles
+status_edges                           the wait code of STATUS at the edges where a wait starts and ends:
+                                       the oldest job held on s_ch in the middle of a matrix, on s_re with
+                                       its contexts READY, on m_llr with all its input taken, and a rescore
+                                       job on s_apr, each released for one beat (or one cycle of
+                                       ``m_llr_tready``) eight times, with a STATUS read whose AR handshake
+                                       falls from one edge before that beat to two edges after it, and every
+                                       read held to the code that the ports give for its cycle
 irq_errors                             one framing, reduction or s_apr error per phase, irq checked at every
                                        read of ERROR, with CH_LATE_LAST not enabled
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
@@ -284,7 +298,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds no test today. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds the three ``status_edges`` tests (see the faults above). ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Resets in a case
 ----------------
@@ -305,7 +319,12 @@ Field                   Level  Meaning
 ``early_streams``       phase  the phase presents its first beats, a JOB_TAG write and an ID read
                                from the second cycle of the reset before it
 ``first_reset_cycles``  case   rst_n is low from time zero for exactly this many edges (2 or more),
-                               and the first host command goes out in the first cycle after them
+                               and the first host command goes out in the first cycle after them. With
+                               ``early_streams`` on the first phase, its beats are presented from
+                               time zero
+``push_first``          phase  the first push of an early phase writes only the job registers that
+                               differ from their values, and the phase's register reads follow its
+                               pushes
 ``reset_values``        case   every register's reset value is read after power-up and after each
                                hard reset, JOB_TAG excepted when the reset carried its write
 ``sweep``               case   the test fails unless a cut by cycles meets a job's output open on
@@ -335,6 +354,26 @@ model)
 ============================================  ================  ==================
 
 M37 is seen only by the context store's checker, which finds a tree level loaded without a trigger in the phases after 2 of the 97 resets, and no m_llr beat differs. This agrees with its equivalence proof, which compares outputs. M48, M14 and M39 are also seen by checkers of the RTL. M08 passed ``soft_reset``, ``bank_reuse_short`` and ``hard_reset_short`` as well.
+
+The checks of ``reset_first_cycle`` and ``status_edges`` were run on the full build against faults planted in a copy of the repository outside it, at 21c0ffa for the RTL with the testbench of this change:
+
+==================================================  ==================================================
+Fault                                               Result
+==================================================  ==================================================
+reset of the QR array held 4 cycles after rst_n     ``reset_first_cycle`` passes (worst preparation
+and the datapath reset end                          955 cycles), the first s_ch beats waiting in front
+                                                    of the array
+the same, held 40 cycles                            passes (959 cycles)
+the same, held 600 cycles                           fails, 8 contexts above 1,024 cycles (the worst
+                                                    1,492)
+``llr_held`` of egress taken from a register        ``status_edges`` fails on the reads of the m_llr
+                                                    wait one edge after a pulse, besides the two
+                                                    failures it has on the unchanged RTL
+==================================================  ==================================================
+
+A reset of the QR array that outlasts rst_n by 4 or 40 cycles is therefore invisible at the ports in this test, because the first matrix waits for the array, and only a hold long enough to push a context past 1,024 cycles shows. The faults were one-line changes of ``qrd_rst_n`` in ``tgl_top.sv`` and of ``evt.llr_held`` in ``tgl_egress.sv``.
+
+``status_edges`` reads the wait code of the cycle before each read's AR handshake (``STATUS_WAIT_DELAY`` in ``dv/tb/tb_pkg.sv``), as a register loaded in every cycle would return it by the rule for a read and a write in one cycle (interface note, Concurrent requests). The interface note gives no delay for the wait code, and the RTL at 21c0ffa returns exactly that cycle's code in every read of the four waits, but one. In the cycle after s_re takes the last beat of an RE, with ``s_re_tready`` high and no beat presented, the code reads 0 where the note's rule for a job with input to take gives 2 (s_re). ``status_edges`` fails on it on all three builds and is in ``KNOWN_FAILING``. A stream with no beat presented and its ready low may read either its code or 0 in the test, because the block then takes no beat.
 
 Measured figures
 ----------------
@@ -388,7 +427,8 @@ Latency with the context resident        all           latency_resident, packing
 No bubble at PRB and job boundaries      all           job_boundaries (every RE taken within 4 cycles of the one
                                                        before); throughput_full (full) and throughput (nolr, noiter),
                                                        which a cycle lost at every PRB boundary would fail
-Context preparation time                 all           prep_paced, prep_loaded (full), the matrix interval in
+Context preparation time                 all           prep_paced, prep_loaded (full), reset_first_cycle (after
+                                                       each kind of reset), the matrix interval in
                                                        latency_resident
 LLR values, NR order and m_llr packing   all           every test, beat by beat against the model (tkeep, one or two
                                                        beats per RE, tag, TLAST), packing_gaps
@@ -442,7 +482,8 @@ Counters                                 all           every test reads CNT_RE_O
                                                        CNT_LLL_CAP, counters, counters_framing and status_waits
                                                        read CNT_RE_IN
 STATUS                                   all           regs, soft_reset, flush_restart (phase and table), status_wait
-                                                       and status_waits (wait codes 1, 2, 4 and 5), iter_status_wait
+                                                       and status_waits (wait codes 1, 2, 4 and 5), status_edges
+                                                       (codes 0 to 5 at the edges of each wait), iter_status_wait
                                                        (code 3, full, nolr), iter_status_held (codes 5 and 3, full,
                                                        nolr), iter_status_apr_held (code 3 with m_llr held, full,
                                                        nolr), iter_status_apr_stalled and iter_status_apr_drop

@@ -56,16 +56,17 @@ TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_spl
   read_ahead
 
 # EVERY BUILD
-# The wait codes of STATUS, irq from every ERROR bit, CNT_RE_IN with and without s_re framing errors, and
-# resets of two cycles in mid-traffic, swept across a job's work and at power-up (irq_errors is written in the
-# testbench around its own case).
+# The wait codes of STATUS, also at the edges of each wait, irq from every ERROR bit, CNT_RE_IN with and without
+# s_re framing errors, resets of two cycles in mid-traffic, swept across a job's work and at power-up, and every
+# stream presented from the first cycle after each kind of reset (irq_errors is written in the testbench around
+# its own case).
 TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short irq_errors hard_reset_sweep \
   hard_reset_sweep_dense power_up_min_reset reset_first_cycle status_edges
 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
 # known issue of the README.
-KNOWN_FAILING +=
+KNOWN_FAILING += top_full_status_edges top_nolr_status_edges top_noiter_status_edges
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident latency_configs invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \

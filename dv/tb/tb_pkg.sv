@@ -61,6 +61,10 @@ package tb_pkg;
   localparam int TARGET_LATENCY = 224;
   localparam int TARGET_CTX_PREP = 1024;
   localparam int TARGET_MATRIX_INTERVAL = 336;
+
+  // Cycles by which the wait code of STATUS trails the ports it reports on, as the interface note gives it. A read
+  // returns the code of the cycle that ends this many edges before the edge of its AR handshake.
+  localparam int STATUS_WAIT_DELAY = 1;
   localparam int RE_INTERVAL = 4;  // cycles per RE of the RE path
   localparam int TARGET_RESCORE_CYCLES = 2;  // per RE, 8 layers 64-QAM K = 8
 

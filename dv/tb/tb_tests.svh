@@ -221,7 +221,254 @@ class tb_tests;
     if (!seen) fail($sformatf("STATUS waits on %0d with a job short of its matrices, expected 1 (s_ch)", value[6:4]));
   endtask
 
+  // WAIT CODE AT EACH EDGE
+  // The oldest job is brought to one wait at a time: s_ch in the middle of its second matrix with an RE of that
+  // PRB presented, s_re with its contexts READY, m_llr once it has taken all its input, and s_apr for a rescore
+  // job of unwritten entries. The stream is then released for a single beat, or m_llr_tready raised for a
+  // single cycle, and a STATUS read is placed with its AR handshake one edge before that beat and zero to two
+  // edges after it. Each read must return the code that the ports of its cycle give (STATUS_WAIT_DELAY).
+  localparam int EdgeCh = 0;
+  localparam int EdgeRe = 1;
+  localparam int EdgeApr = 2;
+  localparam int EdgeLlr = 3;
+  localparam int EdgeOffsets = 4;  // AR handshakes from one edge before the pulse to two after it
+
+  typedef struct packed {
+    logic ch_valid;
+    logic ch_ready;
+    logic re_valid;
+    logic re_ready;
+    logic apr_valid;
+    logic apr_ready;
+    logic llr_valid;
+    logic llr_ready;
+  } port_sample_t;
+
+  port_sample_t port_samples[longint];
+  bit sampling = 1;
+  int edge_reads;
+  int edge_offsets_seen[4][EdgeOffsets];
+
+  task automatic sample_ports();
+    while (sampling) begin
+      @(posedge env.sys.clk);
+      port_samples[env.sys.cycle] = '{env.ch.vif.tvalid, env.ch.vif.tready, env.re.vif.tvalid, env.re.vif.tready,
+                                      env.apr_vif.tvalid, env.apr_vif.tready, env.llr_vif.tvalid,
+                                      env.llr_vif.tready};
+    end
+  endtask
+
+  static function automatic string edge_name(int stream);
+    case (stream)
+      EdgeCh: return "s_ch";
+      EdgeRe: return "s_re";
+      EdgeApr: return "s_apr";
+      default: return "m_llr";
+    endcase
+  endfunction
+
+  // The codes that the interface note allows in a cycle of each wait. A stream that presents no beat is waited
+  // on while its ready is high. With its ready low the block takes no beat anyway, so the code may also be 0.
+  // While the second matrix streams in with an RE of its PRB presented, the job waits on none of the streams or
+  // on its context.
+  static function automatic bit code_allowed(int stream, port_sample_t sample, int code);
+    case (stream)
+      EdgeCh: return sample.ch_valid ? (code == 0 || code == 4) : (code == 1 || (!sample.ch_ready && code == 0));
+      EdgeRe: return sample.re_valid ? code == 0 : (code == 2 || (!sample.re_ready && code == 0));
+      EdgeApr: return sample.apr_valid ? code == 0 : (code == 3 || (!sample.apr_ready && code == 0));
+      default: return code == ((sample.llr_valid && !sample.llr_ready) ? 5 : 0);
+    endcase
+  endfunction
+
+  static function automatic string sample_text(port_sample_t sample);
+    return $sformatf("valid and ready s_ch %0b%0b s_re %0b%0b s_apr %0b%0b m_llr %0b%0b", sample.ch_valid,
+                     sample.ch_ready, sample.re_valid, sample.re_ready, sample.apr_valid, sample.apr_ready,
+                     sample.llr_valid, sample.llr_ready);
+  endfunction
+
+  function automatic void set_stall(int stream, bit stall);
+    case (stream)
+      EdgeCh: env.ch.stalled = stall;
+      EdgeRe: env.re.stalled = stall;
+      EdgeApr: env.ldpc.stalled = stall;
+      default: env.sink.hold_forced = stall;
+    endcase
+  endfunction
+
+  // One beat or one ready cycle, with the STATUS read's AR handshake at the given edge from the pulse. The
+  // pulse edge is the first that samples the released valid or ready high.
+  task automatic edge_pulse(int stream, int offset);
+    logic [31:0] status;
+    logic [1:0] response;
+    longint pulse_edge;
+    longint target;
+    int code;
+    @(negedge env.sys.clk);
+    pulse_edge = env.sys.cycle + 1;
+    set_stall(stream, 0);
+    fork
+      begin
+        @(negedge env.sys.clk);
+        set_stall(stream, 1);
+      end
+      begin
+        repeat (offset + 1) @(negedge env.sys.clk);
+        host.read(REG_STATUS, status, response, 0);
+      end
+    join
+    repeat (2) @(posedge env.sys.clk);
+    code = int'(status[6:4]);
+    target = host.last_ar_cycle - STATUS_WAIT_DELAY;
+    edge_reads++;
+    if (response !== RESP_OKAY) fail($sformatf("edges: STATUS read answered %b", response));
+    if (host.last_ar_cycle - pulse_edge >= -1 && host.last_ar_cycle - pulse_edge < EdgeOffsets - 1)
+      edge_offsets_seen[stream][host.last_ar_cycle - pulse_edge + 1]++;
+    if (!port_samples.exists(target)) begin
+      fail($sformatf("edges: no port sample for cycle %0d", target));
+      return;
+    end
+    if (!code_allowed(stream, port_samples[target], code))
+      fail($sformatf({"edges: %s wait, STATUS read with AR at cycle %0d (%0d from the pulse) gave code %0d, ",
+                      "with %s at cycle %0d; codes of cycles %0d to %0d by the ports: %s"}, edge_name(stream),
+                     host.last_ar_cycle, host.last_ar_cycle - pulse_edge, code, sample_text(port_samples[target]),
+                     target, host.last_ar_cycle - 2, host.last_ar_cycle + 2, allowed_codes(stream,
+                     host.last_ar_cycle)));
+    else
+      note($sformatf("edges: %s wait, AR at cycle %0d (%0d from the pulse), code %0d, %s", edge_name(stream),
+                     host.last_ar_cycle, host.last_ar_cycle - pulse_edge, code, sample_text(port_samples[target])));
+  endtask
+
+  function automatic string allowed_codes(int stream, longint around);
+    string text = "";
+    for (longint cycle = around - 2; cycle <= around + 2; cycle++) begin
+      string codes = "";
+      if (!port_samples.exists(cycle)) continue;
+      for (int code = 0; code < 8; code++)
+        if (code_allowed(stream, port_samples[cycle], code)) codes = {codes, $sformatf("%0d", code)};
+      text = {text, $sformatf(" %0d:%s", cycle, codes)};
+    end
+    return text;
+  endfunction
+
+  // Two pulses at each offset, then the stream is left free.
+  task automatic edge_sweep(int stream);
+    for (int pulse = 0; pulse < 2 * EdgeOffsets; pulse++) begin
+      repeat (12) @(posedge env.sys.clk);
+      edge_pulse(stream, pulse % EdgeOffsets - 1);
+    end
+    repeat (12) @(posedge env.sys.clk);
+    set_stall(stream, 0);
+  endtask
+
+  // Stops a source after the given beats of the phase, with the last of them taken.
+  task automatic stall_after(tb_source source, longint beats);
+    longint start = env.sys.cycle;
+    while (source.beats_taken - source.phase_first_beat < beats - 1
+           || (!source.holding && source.beats_taken - source.phase_first_beat < beats)) begin
+      @(negedge env.sys.clk);
+      if (env.sys.cycle - start > 20000) begin
+        fail($sformatf("edges: %s took %0d of %0d beats in 20000 cycles", source.name,
+                       source.beats_taken - source.phase_first_beat, beats));
+        return;
+      end
+    end
+    source.stalled = 1;
+  endtask
+
   task automatic status_edges();
+    if (!env.load_case("status_edges")) return;
+    env.gap_limit = 0;
+    env.ldpc.stalled = 1;
+    fork
+      sample_ports();
+      status_edges_control();
+    join_none
+    env.run_script();
+
+    // The sampling stops when the control steps end, which the script cannot end before.
+    while (sampling) @(posedge env.sys.clk);
+  endtask
+
+  task automatic status_edges_control();
+    longint start;
+
+    // S_CH: MATRIX 0 AND 8 BEATS OF MATRIX 1
+    while (env.phase != 0) @(posedge env.sys.clk);
+    fork
+      stall_after(env.ch, MATRIX_BEATS + 8);
+    join_none
+    start = env.sys.cycle;
+    while (!(env.re.re_taken >= 12 && env.re.holding && !env.re.vif.tready && !env.ch.holding && env.ch.stalled)) begin
+      @(posedge env.sys.clk);
+      if (env.sys.cycle - start > 20000) begin
+        fail("edges: s_re never stalled on the second PRB with s_ch stopped in its matrix");
+        sampling = 0;
+        return;
+      end
+    end
+    repeat (30) @(posedge env.sys.clk);
+    edge_sweep(EdgeCh);
+
+    // S_RE: CONTEXTS READY, STOPPED AFTER 30 RES
+    fork
+      stall_after(env.re, 60);
+    join_none
+    start = env.sys.cycle;
+    while (!(env.re.beats_taken - env.re.phase_first_beat == 60 && env.re.stalled && !env.re.holding)) begin
+      @(posedge env.sys.clk);
+      if (env.sys.cycle - start > 20000) begin
+        fail("edges: s_re did not stop after 30 REs");
+        sampling = 0;
+        return;
+      end
+    end
+    edge_sweep(EdgeRe);
+
+    // M_LLR: ALL INPUT TAKEN
+    start = env.sys.cycle;
+    while (env.re.re_taken < 48) begin
+      @(negedge env.sys.clk);
+      if (env.sys.cycle - start > 20000) begin
+        fail("edges: s_re did not take the job's 48 REs");
+        sampling = 0;
+        return;
+      end
+    end
+    env.sink.hold_forced = 1;
+    repeat (100) @(posedge env.sys.clk);
+    if (!env.llr_vif.tvalid) fail("edges: no m_llr beat held once the job took all its input");
+    edge_sweep(EdgeLlr);
+
+    // S_APR: RESCORE JOB OLDEST
+    if (env.iter_en) begin
+      start = env.sys.cycle;
+      while (!env.scoreboard.job_last_cycle.exists(0) || env.ldpc.queue.size() == 0) begin
+        @(posedge env.sys.clk);
+        if (env.sys.cycle - start > 20000) begin
+          fail("edges: the detect job never left, or the rescore job's a priori LLRs never came");
+          sampling = 0;
+          return;
+        end
+      end
+      repeat (30) @(posedge env.sys.clk);
+      edge_sweep(EdgeApr);
+    end
+    env.ldpc.stalled = 0;
+
+    // READS AT EVERY OFFSET
+    for (int stream = 0; stream < 4; stream++) begin
+      string counts = "";
+      if (stream == EdgeApr && !env.iter_en) continue;
+      for (int offset = 0; offset < EdgeOffsets; offset++) begin
+        counts = {counts, $sformatf(" %0d", edge_offsets_seen[stream][offset])};
+        if (edge_offsets_seen[stream][offset] == 0)
+          fail($sformatf("edges: no STATUS read of the %s wait with its AR %0d edges from a pulse", edge_name(stream),
+                         offset - 1));
+      end
+      note($sformatf("edges: %s wait, reads at -1, 0, 1 and 2 edges from a pulse:%s", edge_name(stream), counts));
+    end
+    note($sformatf("edges: %0d STATUS reads checked against the ports", edge_reads));
+    sampling = 0;
   endtask
 
   // REGISTERS
