@@ -33,6 +33,9 @@ package tb_pkg;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h1;
   localparam logic [31:0] CTRL_RESTART = 32'h2;
 
+  // JOB_TAG written through an early hard reset, which the model takes as the register's value after it
+  localparam logic [31:0] EARLY_RESET_TAG = 32'h0000_00A5;
+
   localparam int PHASE_RUNNING = 0;
   localparam int PHASE_DRAINING = 1;
   localparam int PHASE_SOFT_RESET = 2;
@@ -58,6 +61,10 @@ package tb_pkg;
   localparam int TARGET_LATENCY = 224;
   localparam int TARGET_CTX_PREP = 1024;
   localparam int TARGET_MATRIX_INTERVAL = 336;
+
+  // Cycles by which the wait code of STATUS trails the ports it reports on, as the interface note gives it. A read
+  // returns the code of the cycle that ends this many edges before the edge of its AR handshake.
+  localparam int STATUS_WAIT_DELAY = 1;
   localparam int RE_INTERVAL = 4;  // cycles per RE of the RE path
   localparam int TARGET_RESCORE_CYCLES = 2;  // per RE, 8 layers 64-QAM K = 8
 
