@@ -18,6 +18,18 @@ module tgl_qrd
   localparam int DISP_PART_W = DATA_W + 3;  // sum of two column terms
   localparam int Q_START = MAX_LAYERS;
 
+  // RESET STAGE
+  // rst_n reaches the array logic through registers of its own, as it reaches the units and the
+  // boundary, so every part leaves reset in the same cycle. The row side and the output side each
+  // have one.
+  logic row_rst_n;
+  logic out_rst_n;
+
+  always_ff @(posedge clk) begin
+    row_rst_n <= rst_n;
+    out_rst_n <= rst_n;
+  end
+
   // PHASE
   // Rows enter every PERIOD cycles at phase 0. The read and write phases name the residue of the
   // cells that reach their state read and state write in this cycle.
@@ -25,41 +37,42 @@ module tgl_qrd
   logic [PHASE_W-1:0] phase_read;
   logic [PHASE_W-1:0] phase_write;
 
-  function automatic logic [PHASE_W-1:0] phase_next(input logic [PHASE_W-1:0] value);
-    return (int'(value) == PERIOD - 1) ? '0 : value + 1'b1;
-  endfunction
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!row_rst_n) begin
       phase <= '0;
       phase_read <= PHASE_W'(PERIOD - READ_STAGE);
       phase_write <= PHASE_W'(2 * PERIOD - CELL_LATENCY);
     end else begin
-      phase <= phase_next(phase);
-      phase_read <= phase_next(phase_read);
-      phase_write <= phase_next(phase_write);
+      phase <= phase_after(phase, 1);
+      phase_read <= phase_after(phase_read, 1);
+      phase_write <= phase_after(phase_write, 1);
     end
   end
 
   // ROW ACCEPT
-  // A row is taken only in the cycle that lets it enter at the next phase 0, and the last row of a
-  // matrix waits until the previous context has left the output buffer.
+  // A row is taken only in the cycle before phase 0, and the last row of a matrix waits until the
+  // previous context has left the output buffer. mat.ready stays low while rst_n or the reset
+  // stage is low. The take itself does not wait for rst_n, to keep the reset out of the row
+  // register enables, because a row taken in the first reset cycle is cleared by the reset stage in
+  // the next one.
   logic [ROW_W-1:0] row_count;
   logic out_busy;
-  logic accept;
+  logic row_open;
+  logic take;
   logic drain_done;
 
-  assign mat.ready = rst_n && int'(phase) == ACCEPT_PHASE &&
+  assign row_open = row_rst_n && int'(phase) == ACCEPT_PHASE &&
       (int'(row_count) != LAST_ROW || !out_busy);
-  assign accept = mat.valid && mat.ready;
+  assign mat.ready = rst_n && row_open;
+  assign take = mat.valid && row_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!row_rst_n) begin
       row_count <= '0;
       out_busy  <= 1'b0;
     end else begin
-      if (accept) row_count <= row_count + 1'b1;
-      if (accept && int'(row_count) == LAST_ROW) out_busy <= 1'b1;
+      if (take) row_count <= row_count + 1'b1;
+      if (take && int'(row_count) == LAST_ROW) out_busy <= 1'b1;
       else if (drain_done) out_busy <= 1'b0;
     end
   end
@@ -69,75 +82,57 @@ module tgl_qrd
 
   assign unused_row_tag = mat.last ^ (^mat.row_index);
 
-  // ROW REGISTER
-  logic row_valid;
-  logic [ROW_W-1:0] row_index;
-  logic [MAX_LAYERS-1:0][2*DATA_W-1:0] row_h;
-  mat_hdr_t row_hdr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) row_valid <= 1'b0;
-    else row_valid <= accept;
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      row_index <= row_count;
-      row_h <= mat.row;
-      row_hdr <= mat.hdr;
-    end
-  end
-
   // ARRAY INPUT
-  // Columns at or above the layer count are forced to zero, and the displacement term is summed
-  // over the used layers in two cycles. Column 24 is therefore loaded one cycle after the rest.
+  // A taken row goes straight into the row registers. Columns at or above the layer count are
+  // forced to zero, and the displacement term is summed over the used layers in the two cycles
+  // after, so column 24 is loaded two cycles after the rest.
   cword_t row_x[NUM_COLS];
   logic signed [DISP_PART_W-1:0] disp_re_part[MAX_LAYERS/2];
   logic signed [DISP_PART_W-1:0] disp_im_part[MAX_LAYERS/2];
-  token_t issue_token;
-  logic issue;
-
-  assign issue = int'(phase) == PERIOD - 1;
+  token_t take_token;
 
   always_comb begin
-    issue_token.valid  = row_valid;
-    issue_token.first  = row_index == '0;
-    issue_token.last   = int'(row_index) == LAST_ROW;
-    issue_token.update = int'(row_index) < int'(row_hdr.ports);
+    take_token.valid  = take;
+    take_token.first  = row_count == '0;
+    take_token.last   = int'(row_count) == LAST_ROW;
+    take_token.update = int'(row_count) < int'(mat.hdr.ports);
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (take) begin
       for (int col = 0; col < MAX_LAYERS; col++) begin
-        if (col < int'(row_hdr.layers)) begin
-          row_x[col].re <= W'($signed(row_h[col][DATA_W-1:0])) <<< H_SHIFT;
-          row_x[col].im <= W'($signed(row_h[col][2*DATA_W-1:DATA_W])) <<< H_SHIFT;
+        if (col < int'(mat.hdr.layers)) begin
+          row_x[col].re <= W'($signed(mat.row[col][DATA_W-1:0])) <<< H_SHIFT;
+          row_x[col].im <= W'($signed(mat.row[col][2*DATA_W-1:DATA_W])) <<< H_SHIFT;
         end else begin
           row_x[col] <= '0;
         end
       end
       for (int port = 0; port < MAX_PORTS; port++) begin
-        row_x[Q_START+port].re <= (port == int'(row_index)) ? W'(1 << CORDIC_FRAC) : '0;
+        row_x[Q_START+port].re <= (port == int'(row_count)) ? W'(1 << CORDIC_FRAC) : '0;
         row_x[Q_START+port].im <= '0;
-      end
-      for (int pair = 0; pair < MAX_LAYERS / 2; pair++) begin
-        disp_re_part[pair] <= disp_term(2 * pair, 1'b1) + disp_term(2 * pair + 1, 1'b1);
-        disp_im_part[pair] <= disp_term(2 * pair, 1'b0) + disp_term(2 * pair + 1, 1'b0);
       end
     end
     if (int'(phase) == 0) begin
+      for (int pair = 0; pair < MAX_LAYERS / 2; pair++) begin
+        disp_re_part[pair] <= disp_term(row_x[2*pair], 1'b1) + disp_term(row_x[2*pair+1], 1'b1);
+        disp_im_part[pair] <= disp_term(row_x[2*pair], 1'b0) + disp_term(row_x[2*pair+1], 1'b0);
+      end
+    end
+    if (int'(phase) == 1) begin
       row_x[DISP_COL].re <= disp_sum(disp_re_part) <<< H_SHIFT;
       row_x[DISP_COL].im <= disp_sum(disp_im_part) <<< H_SHIFT;
     end
   end
 
-  // Re h - Im h for the real part of the displacement input, Re h + Im h for the imaginary part
-  function automatic logic signed [DISP_PART_W-1:0] disp_term(input int col, input logic real_part);
+  // Re h - Im h for the real part of the displacement input, Re h + Im h for the imaginary part,
+  // from a row register, where unused layers are already zero
+  function automatic logic signed [DISP_PART_W-1:0] disp_term(input cword_t value,
+                                                              input logic real_part);
     logic signed [DISP_PART_W-1:0] h_re;
     logic signed [DISP_PART_W-1:0] h_im;
-    h_re = DISP_PART_W'($signed(row_h[col][DATA_W-1:0]));
-    h_im = DISP_PART_W'($signed(row_h[col][2*DATA_W-1:DATA_W]));
-    if (col >= int'(row_hdr.layers)) return '0;
+    h_re = DISP_PART_W'($signed(value.re[H_SHIFT+:DATA_W]));
+    h_im = DISP_PART_W'($signed(value.im[H_SHIFT+:DATA_W]));
     return real_part ? h_re - h_im : h_re + h_im;
   endfunction
 
@@ -146,12 +141,12 @@ module tgl_qrd
   endfunction
 
   // TOKENS
-  // Position n holds the row issued n cycles ago.
+  // Position n holds the row taken n + 1 cycles ago.
   token_t [TOKEN_DEPTH-1:0] token_pipe;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) token_pipe <= '0;
-    else token_pipe <= {token_pipe[TOKEN_DEPTH-2:0], issue ? issue_token : token_t'('0)};
+    if (!row_rst_n) token_pipe <= '0;
+    else token_pipe <= {token_pipe[TOKEN_DEPTH-2:0], take_token};
   end
 
   // MATRIX PARAMETERS PER STAGE
@@ -160,9 +155,9 @@ module tgl_qrd
   params_t params[NUM_STAGES];
 
   always_ff @(posedge clk) begin
-    if (issue && row_valid && row_index == '0) begin
-      params[0].sigma  <= row_hdr.sigma;
-      params[0].layers <= row_hdr.layers;
+    if (take && row_count == '0) begin
+      params[0].sigma  <= mat.hdr.sigma;
+      params[0].layers <= mat.hdr.layers;
     end
     for (int stage = 1; stage < NUM_STAGES; stage++) begin
       if (token_pipe[STAGE_START[stage]].valid && token_pipe[STAGE_START[stage]].first)
@@ -174,9 +169,9 @@ module tgl_qrd
   logic [NUM_STAGES-1:0] negate;
   logic [CORDIC_ITER-1:0] dir_first[NUM_STAGES];
   logic [CORDIC_ITER-1:0] dir_second[NUM_STAGES];
-  logic lag_negate;
-  logic [CORDIC_ITER-1:0] lag_first;
-  logic [CORDIC_ITER-1:0] lag_second;
+  logic live_negate;
+  logic [CORDIC_ITER-1:0] live_first;
+  logic [CORDIC_ITER-1:0] live_second;
   cword_t unit_x[NUM_UNITS];
   logic [NUM_UNITS-1:0] unit_out_valid;
   logic [STAGE_W-1:0] unit_out_stage[NUM_UNITS];
@@ -187,22 +182,22 @@ module tgl_qrd
   word_t diag_out_value;
 
   tgl_qrd_boundary u_boundary (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .token_pipe(token_pipe),
-      .row_x     (row_x[0]),
-      .unit_x    (unit_x),
-      .params    (params),
-      .negate    (negate),
-      .dir_first (dir_first),
-      .dir_second(dir_second),
-      .lag_negate(lag_negate),
-      .lag_first (lag_first),
-      .lag_second(lag_second),
-      .out_valid (diag_out_valid),
-      .out_stage (diag_out_stage),
-      .out_value (diag_out_value)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .phase      (phase),
+      .token_pipe (token_pipe),
+      .row_x      (row_x[0]),
+      .unit_x     (unit_x),
+      .params     (params),
+      .negate     (negate),
+      .dir_first  (dir_first),
+      .dir_second (dir_second),
+      .live_negate(live_negate),
+      .live_first (live_first),
+      .live_second(live_second),
+      .out_valid  (diag_out_valid),
+      .out_stage  (diag_out_stage),
+      .out_value  (diag_out_value)
   );
 
   for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit
@@ -220,9 +215,9 @@ module tgl_qrd
         .negate     (negate),
         .dir_first  (dir_first),
         .dir_second (dir_second),
-        .lag_negate (lag_negate),
-        .lag_first  (lag_first),
-        .lag_second (lag_second),
+        .live_negate(live_negate),
+        .live_first (live_first),
+        .live_second(live_second),
         .params     (params),
         .x_out      (unit_x[unit]),
         .out_valid  (unit_out_valid[unit]),
@@ -259,18 +254,11 @@ module tgl_qrd
   logic [STAGE_W-1:0] conv_stage[NUM_UNITS];
   logic [COL_W-1:0] conv_col[NUM_UNITS];
   logic [2*DATA_W-1:0] conv_value[NUM_UNITS];
-  logic diag_conv_valid;
-  logic [STAGE_W-1:0] diag_conv_stage;
   logic [DATA_W-1:0] diag_conv_value;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      conv_valid <= '0;
-      diag_conv_valid <= 1'b0;
-    end else begin
-      conv_valid <= unit_out_valid;
-      diag_conv_valid <= diag_out_valid;
-    end
+    if (!out_rst_n) conv_valid <= '0;
+    else conv_valid <= unit_out_valid;
   end
 
   always_ff @(posedge clk) begin
@@ -279,9 +267,12 @@ module tgl_qrd
       conv_col[unit]   <= unit_out_col[unit];
       conv_value[unit] <= out_word(unit_out_value[unit], unit_out_col[unit]);
     end
-    diag_conv_stage <= diag_out_stage;
-    diag_conv_value <= round_sat(diag_out_value, CORDIC_FRAC - R_FRAC);
   end
+
+  // The last diagonal leads to the first context beat through its reciprocal, so the diagonal is
+  // rounded on its way into the reciprocal unit and not registered first. The reciprocal unit
+  // registers after its normalization, which leaves the rounding most of a cycle.
+  assign diag_conv_value = round_sat(diag_out_value, CORDIC_FRAC - R_FRAC);
 
   // OUTPUT BUFFER
   // Every entry has one owning unit, so its write needs no arbitration.
@@ -316,7 +307,7 @@ module tgl_qrd
   end
 
   always_ff @(posedge clk) begin
-    if (diag_conv_valid) out_diag[diag_conv_stage] <= diag_conv_value;
+    if (diag_out_valid) out_diag[diag_out_stage] <= diag_conv_value;
   end
 
   // RECIPROCALS
@@ -331,8 +322,8 @@ module tgl_qrd
       .WO  (RECIP_W)
   ) u_recip (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (diag_conv_valid),
+      .rst_n    (out_rst_n),
+      .in_valid (diag_out_valid),
       .in_value (diag_conv_value),
       .out_valid(recip_valid),
       .out_value(recip_value)
@@ -340,7 +331,7 @@ module tgl_qrd
 
   // Diagonals leave stage by stage, so the reciprocals arrive in row order.
   always_ff @(posedge clk) begin
-    if (!rst_n) recip_count <= '0;
+    if (!out_rst_n) recip_count <= '0;
     else if (recip_valid) recip_count <= recip_count + 1'b1;
   end
 
@@ -352,7 +343,7 @@ module tgl_qrd
   mat_hdr_t out_hdr;
 
   always_ff @(posedge clk) begin
-    if (row_valid && int'(row_index) == LAST_ROW) out_hdr <= row_hdr;
+    if (take && int'(row_count) == LAST_ROW) out_hdr <= mat.hdr;
   end
 
   // DRAIN
@@ -370,7 +361,7 @@ module tgl_qrd
   assign drain_done = prep_valid && prep.ready && prep_last;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!out_rst_n) begin
       draining <= 1'b0;
       prep_valid <= 1'b0;
       beat <= '0;
@@ -489,7 +480,8 @@ module tgl_qrd
     end
   end
 
-  assign prep.valid = prep_valid;
+  // The beat register is cleared one cycle after rst_n falls, so its valid is masked in that cycle.
+  assign prep.valid = prep_valid && out_rst_n;
   assign prep.last = prep_last;
   assign prep.kind = prep_kind;
   assign prep.index = prep_index;

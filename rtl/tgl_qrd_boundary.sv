@@ -8,18 +8,18 @@ module tgl_qrd_boundary
     input  logic                      rst_n,
     input  logic    [    PHASE_W-1:0] phase,
     input  token_t  [TOKEN_DEPTH-1:0] token_pipe,
-    input  cword_t                    row_x,                   // column 0 of the issued row
-    input  cword_t                    unit_x    [ NUM_UNITS],
-    input  params_t                   params    [NUM_STAGES],
+    input  cword_t                    row_x,                    // column 0 of the entering row
+    input  cword_t                    unit_x     [ NUM_UNITS],
+    input  params_t                   params     [NUM_STAGES],
     output logic    [ NUM_STAGES-1:0] negate,
-    output logic    [CORDIC_ITER-1:0] dir_first [NUM_STAGES],
-    output logic    [CORDIC_ITER-1:0] dir_second[NUM_STAGES],
-    output logic                      lag_negate,              // directions of the last cycle
-    output logic    [CORDIC_ITER-1:0] lag_first,
-    output logic    [CORDIC_ITER-1:0] lag_second,
+    output logic    [CORDIC_ITER-1:0] dir_first  [NUM_STAGES],
+    output logic    [CORDIC_ITER-1:0] dir_second [NUM_STAGES],
+    output logic                      live_negate,              // directions of this cycle
+    output logic    [CORDIC_ITER-1:0] live_first,
+    output logic    [CORDIC_ITER-1:0] live_second,
     output logic                      out_valid,
     output logic    [    STAGE_W-1:0] out_stage,
-    output word_t                     out_value                // final diagonal, S13.14
+    output word_t                     out_value                 // final diagonal, S13.14
 );
 
   typedef int residue_map_t[PHASE_SLOTS];
@@ -35,19 +35,27 @@ module tgl_qrd_boundary
 
   localparam residue_map_t SOURCE_AT = sources_at();
 
+  // RESET STAGE
+  logic stage_rst_n;
+
+  always_ff @(posedge clk) stage_rst_n <= rst_n;
+
   // BOUNDARY START
-  // The row and source select are registered one cycle ahead of the start.
+  // The stage is registered one cycle ahead of the start. The x word of a later row comes from a
+  // unit across the array, so it is selected and registered one cycle before the start, and the
+  // source for that select is looked up a cycle earlier still.
   logic [PHASE_W-1:0] phase_ahead;
   logic start_busy;
   logic [STAGE_W-1:0] start_stage;
-  logic [$clog2(NUM_UNITS)-1:0] start_source;
+  logic [$clog2(NUM_UNITS)-1:0] fetch_source;
+  cword_t unit_word;
   op_tag_t start_tag;
   cword_t start_x;
 
-  assign phase_ahead = (int'(phase) == PERIOD - 1) ? '0 : phase + 1'b1;
+  assign phase_ahead = phase_after(phase, 1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stage_rst_n) begin
       start_busy  <= 1'b0;
       start_stage <= '0;
     end else begin
@@ -57,7 +65,8 @@ module tgl_qrd_boundary
   end
 
   always_ff @(posedge clk) begin
-    start_source <= $clog2(NUM_UNITS)'(SOURCE_AT[phase_ahead]);
+    fetch_source <= $clog2(NUM_UNITS)'(SOURCE_AT[phase_after(phase, BOUNDARY_X_DELAY+1)]);
+    unit_word <= unit_x[fetch_source];
   end
 
   always_comb begin
@@ -70,10 +79,7 @@ module tgl_qrd_boundary
     start_tag.token.valid = start_busy && start_tag.token.valid;
     start_tag.stage = start_stage;
     start_tag.col = COL_W'(start_stage);
-    start_x = row_x;
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      if (start_stage != '0 && int'(start_source) == unit) start_x = unit_x[unit];
-    end
+    start_x = (start_stage == '0) ? row_x : unit_word;
   end
 
   // COMPLEX VECTORING
@@ -103,7 +109,7 @@ module tgl_qrd_boundary
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stage_rst_n) begin
       for (int stage = 0; stage < FIRST_STAGES; stage++) first_tag[stage] <= '0;
     end else begin
       first_tag[0] <= start_tag;
@@ -165,7 +171,7 @@ module tgl_qrd_boundary
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stage_rst_n) begin
       for (int stage = 0; stage < SECOND_STAGES; stage++) second_tag[stage] <= '0;
     end else begin
       second_tag[0] <= first_tag[FIRST_STAGES-1];
@@ -216,20 +222,20 @@ module tgl_qrd_boundary
       dir_second[second_tag[SECOND_STAGES-2].stage][CORDIC_ITER-1] <= second_dir_last;
   end
 
-  // DIRECTIONS OF THE LAST CYCLE
-  // These serve the cells that start one cycle after their boundary.
-  always_ff @(posedge clk) begin
-    lag_negate   <= start_negate;
-    lag_first[0] <= first_dir[0][0];
+  // DIRECTIONS OF THIS CYCLE
+  // Cells that start one cycle after their boundary take these, registered in their own unit.
+  always_comb begin
+    live_negate   = start_negate;
+    live_first[0] = first_dir[0][0];
     for (int stage = 1; stage < FIRST_STAGES - 1; stage++) begin
-      lag_first[2*stage-1+:2] <= first_dir[stage];
+      live_first[2*stage-1+:2] = first_dir[stage];
     end
-    lag_first[CORDIC_ITER-1] <= first_dir_last;
-    lag_second[0] <= 1'b0;
+    live_first[CORDIC_ITER-1] = first_dir_last;
+    live_second[0] = 1'b0;
     for (int stage = 0; stage < SECOND_STAGES - 1; stage++) begin
-      lag_second[2*stage+1+:2] <= second_dir[stage];
+      live_second[2*stage+1+:2] = second_dir[stage];
     end
-    lag_second[CORDIC_ITER-1] <= second_dir_last;
+    live_second[CORDIC_ITER-1] = second_dir_last;
   end
 
   // tag of the operation in real vectoring stage n during this cycle

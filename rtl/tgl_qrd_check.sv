@@ -6,6 +6,7 @@ module tgl_qrd_check
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic        [      14:0] stage_rst_n,    // reset stages of the array, boundary and units
     input logic                     mat_valid,
     input logic                     mat_ready,
     input logic                     mat_last,
@@ -23,13 +24,16 @@ module tgl_qrd_check
     input logic                     drain_start
 );
 
-  // The array budget was 400 cycles to the last of 17 beats, and the real form adds 17 more.
-  localparam int LATENCY_MAX = 417;
+  // first row to the last context beat, with the last row updating and with it held
+  localparam int LATENCY = 416;
+  localparam int LATENCY_HELD = 407;
   localparam int NUM_BEATS = PREP_BEATS_QR;
   localparam int RCOL_FIRST = 2;
   localparam int QROW_FIRST = RCOL_FIRST + MAX_LEVELS;
   localparam int LAST_ROW = MAX_PORTS - 1;
-  localparam int LAST_DISP_OFFSET = 5;  // the last displacement must reach the buffer before DIAG
+  localparam int LAST_DISP_OFFSET = 4;  // the last displacement must reach the buffer before DIAG
+  localparam int ROW_DELAY = 1;  // registers from the row select of a cell unit to its first engine
+  localparam int DISP_LOAD = 2;  // the displacement word is loaded two cycles after the row
 
   // SCHEDULE TABLE
   // The slot table is generated, so its timing rules are checked once at time zero.
@@ -62,8 +66,9 @@ module tgl_qrd_check
         assert (found == 1)
         else $error("cell %0d.%0d placed %0d times", stage, col, found);
         if (stage == 0) begin
-          assert (start <= PERIOD - 1)
-          else $error("cell 0.%0d reads its row after the next row replaced it", col);
+          assert (start - ROW_DELAY >= ((col == DISP_COL) ? DISP_LOAD : 0) &&
+                  start - ROW_DELAY <= PERIOD - 1 + ((col == DISP_COL) ? DISP_LOAD : 0))
+          else $error("cell 0.%0d selects its row word outside the cycles that hold it", col);
         end else begin
           above = -1;
           for (int unit = 0; unit < NUM_UNITS; unit++) begin
@@ -73,11 +78,11 @@ module tgl_qrd_check
                 above = UNIT_TAP[unit][residue];
             end
           end
-          assert (start == above + CELL_LATENCY)
+          assert (start == above + CELL_LATENCY + X_DELAY)
           else $error("cell %0d.%0d does not start when its x arrives", stage, col);
         end
         if (col == stage + 1 && stage + 1 < NUM_STAGES) begin
-          assert (STAGE_START[stage+1] == start + CELL_LATENCY)
+          assert (STAGE_START[stage+1] == start + CELL_LATENCY + BOUNDARY_X_DELAY)
           else $error("row %0d does not start when its x arrives", stage + 1);
         end
         if (stage == NUM_STAGES - 1 && col == DISP_COL) begin
@@ -89,6 +94,11 @@ module tgl_qrd_check
       else $error("row %0d shares its boundary slot", stage);
     end
   end
+
+  // RESET
+  // No row is taken until rst_n and every reset stage behind it are high.
+  assert property (@(posedge clk) mat_ready |-> rst_n && (&stage_rst_n))
+  else $error("row ready while the array is in reset");
 
   // MATRIX INPUT
   assert property (@(posedge clk) disable iff (!rst_n) mat_valid && mat_ready |-> mat_row_index == row_count)
@@ -102,12 +112,14 @@ module tgl_qrd_check
       mat_valid && mat_ready && int'(row_count) == LAST_ROW |-> !out_busy)
   else $error("last row taken while the output buffer is full");
 
-  // The sink may hold a waiting row for at most one row period once the output buffer is free. The
-  // count restarts while the buffer holds the last row, because that row then waits for its phase.
+  // The sink may hold a waiting row for at most one row period once the array is out of reset and
+  // the output buffer is free. The count restarts while the buffer holds the last row, because that
+  // row then waits for its phase.
   int wait_cycles;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !mat_valid || mat_ready || (int'(row_count) == LAST_ROW && out_busy)) begin
+    if (!rst_n || !(&stage_rst_n) || !mat_valid || mat_ready ||
+        (int'(row_count) == LAST_ROW && out_busy)) begin
       wait_cycles <= 0;
     end else begin
       wait_cycles <= wait_cycles + 1;
@@ -232,7 +244,7 @@ module tgl_qrd_check
 
   // LATENCY
   // A matrix whose rows were taken in consecutive windows and whose context left without a stall
-  // must finish within LATENCY_MAX cycles of its first row.
+  // finishes exactly LATENCY cycles after its first row, or LATENCY_HELD when its last row is held.
   longint cycle;
   longint entering_start;
   longint entering_last;
@@ -267,7 +279,8 @@ module tgl_qrd_check
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      prep_valid && prep_ready && prep_last && waiting_clean |-> cycle - waiting_start <= longint'(LATENCY_MAX))
+      prep_valid && prep_ready && prep_last && waiting_clean |->
+      cycle - waiting_start == longint'((int'(prep_hdr.ports) == MAX_PORTS) ? LATENCY : LATENCY_HELD))
   else
     $error(
         "context left %0d cycles after its first row", $sampled(cycle) - $sampled(waiting_start)
@@ -284,21 +297,38 @@ module tgl_qrd_check
 endmodule
 
 bind tgl_qrd tgl_qrd_check u_qrd_check (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mat_valid    (mat.valid),
-    .mat_ready    (mat.ready),
-    .mat_last     (mat.last),
+    .clk(clk),
+    .rst_n(rst_n),
+    .stage_rst_n({
+      row_rst_n,
+      out_rst_n,
+      u_boundary.stage_rst_n,
+      g_unit[0].u_unit.stage_rst_n,
+      g_unit[1].u_unit.stage_rst_n,
+      g_unit[2].u_unit.stage_rst_n,
+      g_unit[3].u_unit.stage_rst_n,
+      g_unit[4].u_unit.stage_rst_n,
+      g_unit[5].u_unit.stage_rst_n,
+      g_unit[6].u_unit.stage_rst_n,
+      g_unit[7].u_unit.stage_rst_n,
+      g_unit[8].u_unit.stage_rst_n,
+      g_unit[9].u_unit.stage_rst_n,
+      g_unit[10].u_unit.stage_rst_n,
+      g_unit[11].u_unit.stage_rst_n
+    }),
+    .mat_valid(mat.valid),
+    .mat_ready(mat.ready),
+    .mat_last(mat.last),
     .mat_row_index(mat.row_index),
-    .prep_valid   (prep.valid),
-    .prep_ready   (prep.ready),
-    .prep_last    (prep.last),
-    .prep_kind    (prep.kind),
-    .prep_index   (prep.index),
-    .prep_hdr     (prep.hdr),
-    .prep_status  (prep.status),
-    .prep_data    (prep.data),
-    .row_count    (row_count),
-    .out_busy     (out_busy),
-    .drain_start  (drain_start)
+    .prep_valid(prep.valid),
+    .prep_ready(prep.ready),
+    .prep_last(prep.last),
+    .prep_kind(prep.kind),
+    .prep_index(prep.index),
+    .prep_hdr(prep.hdr),
+    .prep_status(prep.status),
+    .prep_data(prep.data),
+    .row_count(row_count),
+    .out_busy(out_busy),
+    .drain_start(drain_start)
 );

@@ -11,8 +11,10 @@ package tgl_qrd_pkg;
   localparam int READ_STAGE = 7;  // first-engine stage whose cycle reads the state
   localparam int CELL_LATENCY = FIRST_STAGES + SECOND_STAGES;
   localparam int COMP_POSITION = FIRST_STAGES - 1;  // pipeline position of the first compensation
+  localparam int X_DELAY = 2;  // registers from the unit select of a cell unit to its first engine
+  localparam int BOUNDARY_X_DELAY = 1;  // registers from the unit select of the boundary to its engine
   localparam int TOKEN_DEPTH = STAGE_START[NUM_STAGES-1] + PERIOD + 1;
-  localparam int ACCEPT_PHASE = PERIOD - 2;  // a row accepted here is issued at phase 0
+  localparam int ACCEPT_PHASE = PERIOD - 1;  // a row accepted here enters at phase 0
 
   // TYPES
   typedef logic signed [W-1:0] word_t;
@@ -31,7 +33,7 @@ package tgl_qrd_pkg;
 
   typedef struct packed {
     logic               busy;   // slot holds a cell
-    logic               lag1;   // starts one cycle after its boundary, takes its directions direct
+    logic               lag1;   // starts one cycle after its boundary
     token_t             token;
     logic [STAGE_W-1:0] stage;
     logic [COL_W-1:0]   col;
@@ -41,6 +43,14 @@ package tgl_qrd_pkg;
     logic [LAYER_W-1:0] layers;
     logic [DATA_W-1:0]  sigma;
   } params_t;
+
+  // phase count steps after a phase
+  function automatic logic [PHASE_W-1:0] phase_after(input logic [PHASE_W-1:0] value,
+                                                     input int count);
+    int next;
+    next = int'(value) + count;
+    return PHASE_W'((next >= PERIOD) ? next - PERIOD : next);
+  endfunction
 
   // directions of one pipeline position, the first engine up to COMP_POSITION
   function automatic logic [1:0] position_dirs(input logic [CORDIC_ITER-1:0] dirs,

@@ -17,9 +17,9 @@ module tgl_qrd_unit
     input logic [NUM_STAGES-1:0] negate,
     input logic [CORDIC_ITER-1:0] dir_first[NUM_STAGES],
     input logic [CORDIC_ITER-1:0] dir_second[NUM_STAGES],
-    input logic lag_negate,  // boundary outputs of the last cycle
-    input logic [CORDIC_ITER-1:0] lag_first,
-    input logic [CORDIC_ITER-1:0] lag_second,
+    input logic live_negate,  // boundary directions of this cycle, unregistered
+    input logic [CORDIC_ITER-1:0] live_first,
+    input logic [CORDIC_ITER-1:0] live_second,
     input params_t params[NUM_STAGES],
     output cword_t x_out,
     output logic out_valid,
@@ -28,7 +28,15 @@ module tgl_qrd_unit
     output cword_t out_value
 );
 
+  localparam int UNIT_W = $clog2(NUM_UNITS);
+
   typedef int residue_map_t[PHASE_SLOTS];
+
+  typedef struct packed {
+    logic              from_row;  // stage-0 cell, x from the row registers
+    logic [COL_W-1:0]  col;
+    logic [UNIT_W-1:0] source;
+  } fetch_t;
 
   // token position one cycle before each slot starts
   function automatic residue_map_t token_positions();
@@ -51,6 +59,13 @@ module tgl_qrd_unit
   localparam residue_map_t TOKEN_POSITION = token_positions();
   localparam logic [PHASE_SLOTS-1:0] LAG1_SLOT = lag1_slots();
 
+  // RESET STAGE
+  // rst_n is registered inside the unit, so no reset path crosses the array in one cycle. Every
+  // unit, the boundary and the array logic take it through one register, so their phases agree.
+  logic stage_rst_n;
+
+  always_ff @(posedge clk) stage_rst_n <= rst_n;
+
   // sigma (1 + j) in the displacement column of a used layer, zero elsewhere
   function automatic cword_t initial_state(input logic [STAGE_W-1:0] stage,
                                            input logic [COL_W-1:0] col);
@@ -70,12 +85,11 @@ module tgl_qrd_unit
   slot_t slot;
   logic slot_lag1;
   token_t slot_token;
-  logic [$clog2(NUM_UNITS)-1:0] slot_source;
   logic pre_negate;
   logic [1:0] pre_dir[CELL_LATENCY];
   token_t token_ahead;
 
-  assign phase_ahead = (int'(phase) == PERIOD - 1) ? '0 : phase + 1'b1;
+  assign phase_ahead = phase_after(phase, 1);
   assign slot_ahead  = SLOT[UNIT][phase_ahead];
 
   always_comb begin
@@ -86,7 +100,7 @@ module tgl_qrd_unit
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stage_rst_n) begin
       slot <= '0;
       slot_token <= '0;
     end else begin
@@ -95,15 +109,52 @@ module tgl_qrd_unit
     end
   end
 
+  always_ff @(posedge clk) slot_lag1 <= LAG1_SLOT[phase_ahead];
+
+  // X FETCH
+  // The x words of other units cross the array, so the unit registers the selected word and
+  // registers it again behind the row select, and the row words take only the second register.
+  // Two registers keep the cells of a column 19 cycles apart. At 18, a multiple of 3, a column
+  // would visit only a third of the phases, and twelve units could not hold the schedule. The
+  // selects are looked up a cycle before they are used.
+  fetch_t fetch_ahead;
+  logic fetch_row;
+  logic [COL_W-1:0] fetch_col;
+  cword_t unit_word;
+  cword_t start_x;
+
   always_ff @(posedge clk) begin
-    slot_lag1   <= LAG1_SLOT[phase_ahead];
-    slot_source <= $clog2(NUM_UNITS)'(UNIT_SOURCE[UNIT][phase_ahead]);
+    fetch_ahead.from_row <= SLOT[UNIT][phase_after(phase, X_DELAY+1)].stage == '0;
+    fetch_ahead.col <= SLOT[UNIT][phase_after(phase, X_DELAY+1)].col;
+    fetch_ahead.source <= UNIT_W'(UNIT_SOURCE[UNIT][phase_after(phase, X_DELAY+1)]);
+  end
+
+  always_ff @(posedge clk) begin
+    unit_word <= unit_x[fetch_ahead.source];
+    fetch_row <= fetch_ahead.from_row;
+    fetch_col <= fetch_ahead.col;
+  end
+
+  always_ff @(posedge clk) begin
+    start_x <= fetch_row ? row_x[fetch_col] : unit_word;
+  end
+
+  // DIRECTIONS OF THE LAST CYCLE
+  // The boundary drives the directions of the current cycle unregistered, and they are
+  // registered here as they arrive.
+  logic lag_negate;
+  logic [CORDIC_ITER-1:0] lag_first;
+  logic [CORDIC_ITER-1:0] lag_second;
+
+  always_ff @(posedge clk) begin
+    lag_negate <= live_negate;
+    lag_first  <= live_first;
+    lag_second <= live_second;
   end
 
   // CELL START
   op_tag_t op_tag[CELL_LATENCY];
   op_tag_t stage_tag[CELL_LATENCY];
-  cword_t start_x;
   logic start_negate;
 
   always_comb begin
@@ -116,21 +167,11 @@ module tgl_qrd_unit
     for (int position = 1; position < CELL_LATENCY; position++) begin
       op_tag[position] = stage_tag[position-1];
     end
-  end
-
-  always_comb begin
-    start_x = '0;
-    for (int col = 0; col < NUM_COLS; col++) begin
-      if (slot.stage == '0 && int'(slot.col) == col) start_x = row_x[col];
-    end
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      if (slot.stage != '0 && int'(slot_source) == unit) start_x = unit_x[unit];
-    end
     start_negate = slot_lag1 ? lag_negate : pre_negate;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stage_rst_n) begin
       for (int position = 0; position < CELL_LATENCY; position++) stage_tag[position] <= '0;
     end else begin
       for (int position = 0; position < CELL_LATENCY; position++) begin
@@ -140,8 +181,8 @@ module tgl_qrd_unit
   end
 
   // DIRECTIONS
-  // A cell one cycle behind its boundary takes the directions the boundary produced in the last
-  // cycle. Every other cell picks them from the row registers one stage early, which keeps the
+  // A cell one cycle behind its boundary takes the boundary directions of the last cycle. Every
+  // other cell picks them from the row registers of the boundary one stage early, which keeps the
   // row select out of the adder paths.
   logic [CELL_LATENCY-1:0][1:0] dir_use;
 

@@ -11,8 +11,16 @@ PHASE_SLOTS = 16  # phase counter values, the last one unused
 NUM_UNITS = 12
 NUM_STAGES = 8
 CELL_LATENCY = 17  # cell start to x out
+X_DELAY = 2  # registers after the unit select of a cell unit
+ROW_DELAY = 1  # registers after the row select of a cell unit
+BOUNDARY_X_DELAY = 1  # register after the source select of the boundary
+X_LATENCY = CELL_LATENCY + X_DELAY  # cell start to the start of the cell below
+BOUNDARY_LATENCY = CELL_LATENCY + BOUNDARY_X_DELAY  # cell start to the start of the boundary below
 DISP_COL = 24
-DIAG_D_OFFSET = 5  # latest offset of the last displacement cell
+LEAD_MAX = PERIOD  # latest cell start after its boundary, while its directions are held
+DISP_LEAD_MAX = 5  # latest lead of the last displacement cell
+ROW_SELECT = (0, PERIOD - 1)  # cycles in which a stage-0 cell can select its row word
+DISP_SELECT = (2, PERIOD + 1)  # the displacement word is summed in two cycles after the rest
 COLUMNS = list(range(1, 8)) + [DISP_COL] + [8 + m for m in range(16)]
 
 
@@ -28,24 +36,28 @@ def solve(spacing):
         return None
     drift = [0]
     for gap in spacing:
-        drift.append(drift[-1] + gap - CELL_LATENCY)
+        drift.append(drift[-1] + gap - X_LATENCY)
 
+    # The cells of a column start X_LATENCY apart, so their lead moves by the drift at every stage.
     options = []
     for col in COLUMNS:
+        select_first, select_last = DISP_SELECT if col == DISP_COL else ROW_SELECT
         choices = []
-        for first_offset in range(PERIOD - 1):
+        for first_lead in range(1, LEAD_MAX + 1):
+            if not select_first <= first_lead - ROW_DELAY <= select_last:
+                continue
             residues = []
             for stage in range(stages_of(col)):
-                offset = first_offset - drift[stage]
-                if not 0 <= offset < PERIOD:
+                lead = first_lead - drift[stage]
+                if not 1 <= lead <= LEAD_MAX:
                     break
-                if col < 8 and stage == col - 1 and offset != spacing[stage] - (CELL_LATENCY + 1):
+                if col < 8 and stage == col - 1 and lead != spacing[stage] - BOUNDARY_LATENCY:
                     break
-                if col == DISP_COL and stage == NUM_STAGES - 1 and offset > DIAG_D_OFFSET:
+                if col == DISP_COL and stage == NUM_STAGES - 1 and lead > DISP_LEAD_MAX:
                     break
-                residues.append((start[stage] + 1 + offset) % PERIOD)
+                residues.append((start[stage] + lead) % PERIOD)
             else:
-                choices.append((first_offset, residues))
+                choices.append((first_lead, residues))
         if not choices:
             return None
         options.append(choices)
@@ -77,7 +89,7 @@ def main():
     args = parser.parse_args()
 
     best = None
-    for spacing in itertools.product([18, 19], repeat=NUM_STAGES - 1):
+    for spacing in itertools.product([BOUNDARY_LATENCY + 1, BOUNDARY_LATENCY + 2], repeat=NUM_STAGES - 1):
         if best and sum(spacing) >= sum(best[0]):
             continue
         found = solve(spacing)
@@ -87,12 +99,13 @@ def main():
         sys.exit("no schedule")
     spacing, (start, drift, first) = best
 
+    tap_of = {}
     table = [[None] * PERIOD for _ in range(NUM_UNITS)]
     for col in COLUMNS:
         cells = []
         for stage in range(stages_of(col)):
-            offset = first[col] - drift[stage]
-            cells.append((stage, col, (start[stage] + 1 + offset) % PERIOD))
+            tap_of[(stage, col)] = start[stage] + first[col] - drift[stage]
+            cells.append((stage, col, tap_of[(stage, col)] % PERIOD))
         for unit in range(NUM_UNITS):
             if all(table[unit][r] is None for _, _, r in cells):
                 for stage, c, r in cells:
@@ -104,16 +117,10 @@ def main():
                 table[unit][r] = (stage, c)
 
     unit_of = {}
-    residue_of = {}
     for unit in range(NUM_UNITS):
         for residue in range(PERIOD):
             if table[unit][residue] is not None:
                 unit_of[table[unit][residue]] = unit
-                residue_of[table[unit][residue]] = residue
-
-    def cell_start(stage, col):
-        offset = (residue_of[(stage, col)] - start[stage] - 1) % PERIOD
-        return start[stage] + 1 + offset
 
     def fmt(values):
         return "'{" + ", ".join(str(v) for v in values) + "}"
@@ -131,7 +138,7 @@ def main():
                 sources.append(0)
             else:
                 slots.append(f"'{{1'b1, 3'd{cell[0]}, 5'd{cell[1]}}}")
-                taps.append(cell_start(*cell))
+                taps.append(tap_of[cell])
                 sources.append(unit_of[(cell[0] - 1, cell[1])] if cell[0] > 0 else 0)
         slot_rows.append("'{" + ", ".join(slots) + "}")
         tap_rows.append(fmt(taps))

@@ -9,8 +9,9 @@ module tb_qrd;
   localparam int HDR_W = $bits(mat_hdr_t);
   localparam int MAT_WORD_W = HDR_W + 4 + 1 + MAX_LAYERS * 2 * DATA_W;
   localparam int PREP_WORD_W = 3 + 4 + 1 + PREP_W;
-  localparam int LATENCY_MAX = 417;  // 400 to the last of 17 beats, plus 17 real-form beats
-  localparam int INTERVAL_MAX = 336;
+  localparam int LATENCY = 416;  // first row to the last context beat, last row updating
+  localparam int LATENCY_HELD = 407;  // last row held, fewer than 16 ports
+  localparam int INTERVAL = 240;
   localparam int TIMEOUT_CYCLES = 2_000_000;
 
   // CLOCK AND RESET
@@ -157,16 +158,22 @@ module tb_qrd;
   // CONTEXT SINK
   int beats;
   int latency_max;
+  int interval_min;
   int interval_max;
   longint interval_sum;
   int stall_seen;
+  int latency_wrong;
+  int updating_seen;
 
   initial begin
     beats = 0;
     latency_max = 0;
+    interval_min = TIMEOUT_CYCLES;
     interval_max = 0;
     interval_sum = 0;
     stall_seen = 0;
+    latency_wrong = 0;
+    updating_seen = 0;
     prep.ready = 1'b0;
     wait (rst_n === 1'b1);
     forever begin
@@ -191,14 +198,29 @@ module tb_qrd;
     if (prep.last) begin
       latency = int'(cycle - first_accept[matrix]);
       if (latency > latency_max) latency_max = latency;
+      if (last_row_updates(matrix)) updating_seen++;
+      if (latency != (last_row_updates(matrix) ? LATENCY : LATENCY_HELD)) begin
+        latency_wrong++;
+        if (ready_pct == 100 && gap_pct == 0)
+          $error("matrix %0d left %0d cycles after its first row", matrix, latency);
+      end
       if (matrix > 0) begin
         interval = int'(first_accept[matrix] - first_accept[matrix-1]);
+        if (interval < interval_min) interval_min = interval;
         if (interval > interval_max) interval_max = interval;
         interval_sum += longint'(interval);
       end
     end
     beats++;
   endtask
+
+  // Row 15 updates the state only when all 16 ports are used. A held last row leaves each cell
+  // at its state read, so the context is ready earlier.
+  function automatic logic last_row_updates(input int matrix);
+    mat_hdr_t hdr;
+    hdr = mat_mem[matrix*ROWS][MAT_WORD_W-1-:HDR_W];
+    return int'(hdr.ports) == MAX_PORTS;
+  endfunction
 
   task automatic check_beat(input int matrix, input int beat,
                             input logic [PREP_WORD_W-1:0] expected);
@@ -254,22 +276,21 @@ module tb_qrd;
     errors += arith_errors[0] + arith_errors[1];
     $display("tb_qrd: %0d context beats compared, %0d reciprocal and root results checked", beats,
              arith_checked[0] + arith_checked[1]);
-    $display("tb_qrd: latency max %0d cycles, interval max %0d cycles, mean %0d", latency_max,
-             interval_max, (count > 1) ? int'(interval_sum / (longint'(count) - 1)) : 0);
+    $display("tb_qrd: latency max %0d cycles, interval %0d to %0d cycles, mean %0d", latency_max,
+             interval_min, interval_max,
+             (count > 1) ? int'(interval_sum / (longint'(count) - 1)) : 0);
     if (ready_pct == 100 && gap_pct == 0) begin
-      $display("tb_qrd: limits %0d cycles of latency and %0d of interval", LATENCY_MAX,
-               INTERVAL_MAX);
-      if (latency_max > LATENCY_MAX) begin
+      $display("tb_qrd: expected %0d cycles of latency (%0d with a held last row), %0d of interval",
+               LATENCY, LATENCY_HELD, INTERVAL);
+      errors += latency_wrong;
+      if (count > 1 && (interval_min != INTERVAL || interval_max != INTERVAL)) begin
         errors++;
-        $error("latency %0d is above %0d", latency_max, LATENCY_MAX);
+        $error("interval %0d to %0d, expected %0d", interval_min, interval_max, INTERVAL);
       end
-      if (count > 1 && interval_max > INTERVAL_MAX) begin
+      if (updating_seen == 0 || updating_seen == count || count < 2) begin
         errors++;
-        $error("interval %0d is above %0d", interval_max, INTERVAL_MAX);
-      end
-      if (latency_max == 0 || (count > 1 && interval_max == 0)) begin
-        errors++;
-        $error("latency or interval was not measured");
+        $error("%0d of %0d matrices had an updating last row, both kinds are needed",
+               updating_seen, count);
       end
     end else begin
       $display(
