@@ -2,10 +2,11 @@
 # The fault adds a boundary operation of stage 0 in the first cycle after a reset. It carries no
 # valid token, and it writes only stage-0 direction registers that the stage-0 start 15 cycles later
 # writes again before any valid cell reads them. The miter proves the cells and the control outputs
-# equal together with an invariant that makes them inductive: the phase, the tokens and the boundary
-# starts follow from the cycles since reset, a valid cell operation finds the valid boundary
-# operation of its row a fixed number of positions ahead, and a direction register group whose last
-# writer was valid holds the same value in both copies.
+# equal together with an invariant that makes them inductive: every reset register holds rst_n of
+# the last cycle, the phase, the tokens and the boundary starts follow from the cycles since the
+# reset registers were low, a valid cell operation finds the valid boundary operation of its row a
+# fixed number of positions ahead, and a direction register group whose last writer was valid holds
+# the same value in both copies, the lag registers of every unit included.
 [tasks]
 prove
 cover

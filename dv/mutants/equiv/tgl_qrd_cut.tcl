@@ -27,9 +27,11 @@ foreach wire {start_negate first_dir first_dir_last second_dir second_dir_last} 
 yosys expose -input w:cut_*
 
 # OBSERVED TAGS AND DIRECTIONS
-# Each of the 12 cells has 17 tags of 14 bits, 17 direction pairs and one negate.
+# Each of the 12 cells has 17 tags of 14 bits, 17 direction pairs and one negate, registers of the
+# boundary directions of the last cycle, and its reset stage.
 yosys rename u_qrd.u_boundary.start_tag obs_start_tag
-foreach signal {op_tag dir_use start_negate} width {238 34 1} {
+foreach signal {op_tag dir_use start_negate lag_negate lag_first lag_second stage_rst_n} \
+    width {238 34 1 1 16 16 1} {
   set parts {}
   for {set unit 11} {$unit >= 0} {incr unit -1} {
     lappend parts "\\u_qrd.g_unit\[$unit\].u_unit.$signal"
@@ -39,7 +41,7 @@ foreach signal {op_tag dir_use start_negate} width {238 34 1} {
 }
 
 # LONG-LIVED CONTROL STATE
-foreach wire {phase row_count out_busy row_valid row_index row_hdr token_pipe diag_conv_valid
+foreach wire {row_rst_n out_rst_n u_boundary.stage_rst_n phase row_count out_busy token_pipe
     recip_count u_recip.valid_pipe beat draining} {
   yosys rename u_qrd.$wire obs_[string map {. _} $wire]
 }
@@ -56,10 +58,10 @@ yosys memory
 yosys cd tgl_qrd_flat
 yosys rename "u_qrd.u_boundary.first_tag\[0\]" obs_first_tags
 yosys rename "u_qrd.u_boundary.second_tag\[0\]" obs_second_tags
-foreach wire {negate dir_first dir_second lag_negate lag_first lag_second} {
+foreach wire {negate dir_first dir_second} {
   yosys rename u_qrd.u_boundary.$wire obs_$wire
 }
-yosys expose w:obs_first_tags w:obs_second_tags w:obs_negate w:obs_dir_* w:obs_lag_*
+yosys expose w:obs_first_tags w:obs_second_tags w:obs_negate w:obs_dir_*
 yosys cd ..
 yosys opt -fast
 yosys rename tgl_qrd_flat $name

@@ -44,18 +44,33 @@ module tgl_qrd_miter
   localparam int AGE_MAX = 255;
 
   // RESET AT START
-  logic started = 1'b0;
+  // Every part of the array takes rst_n through one register, so a reset in the first cycle has
+  // set both copies to their reset state two cycles later, and the checks start there.
+  logic [1:0] warmup = 2'd0;
+  logic started;
 
-  always_ff @(posedge clk) started <= 1'b1;
+  always_ff @(posedge clk) if (warmup != 2'd2) warmup <= warmup + 1'b1;
 
-  always_comb if (!started) assume (!rst_n);
+  assign started = warmup == 2'd2;
+
+  always_comb if (warmup == 2'd0) assume (!rst_n);
+
+  // RESET STAGE
+  // rst_n_stage stands for the reset stage of every part of both copies.
+  logic rst_n_stage;
+  logic rst_n_stage_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_stage   <= rst_n;
+    rst_n_stage_q <= rst_n_stage;
+  end
 
   // CYCLES SINCE RESET
-  // Age 0 is the first cycle after a reset, and the count stops at AGE_MAX.
+  // Age 0 is the first cycle after the reset stage was low, and the count stops at AGE_MAX.
   logic [7:0] age;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) age <= '0;
+    if (!rst_n_stage) age <= '0;
     else if (age != 8'(AGE_MAX)) age <= age + 1'b1;
   end
 
@@ -68,7 +83,7 @@ module tgl_qrd_miter
   logic    [TRACK_DEPTH-1:0] op_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) op_valid <= '0;
+    if (!rst_n_stage) op_valid <= '0;
     else op_valid <= {op_valid[TRACK_DEPTH-2:0], gold_start_tag.token.valid};
   end
 
@@ -109,152 +124,152 @@ module tgl_qrd_miter
   assign gate_second_last = op_valid[BOUNDARY_DEPTH-2] ? second_last_shared : second_last_gate;
 
   // OBSERVED STATE OF THE COPIES
-  logic                                  gold_mat_ready;
-  logic                                  gate_mat_ready;
-  logic                                  gold_prep_valid;
-  logic                                  gate_prep_valid;
-  logic                                  gold_prep_last;
-  logic                                  gate_prep_last;
-  logic     [                       2:0] gold_prep_kind;
-  logic     [                       2:0] gate_prep_kind;
-  logic     [                       3:0] gold_prep_index;
-  logic     [                       3:0] gate_prep_index;
-  logic     [ NUM_UNITS*UNIT_TAGS_W-1:0] gold_unit_tags;
-  logic     [ NUM_UNITS*UNIT_TAGS_W-1:0] gate_unit_tags;
-  logic     [ NUM_UNITS*UNIT_DIRS_W-1:0] gold_unit_dirs;
-  logic     [ NUM_UNITS*UNIT_DIRS_W-1:0] gate_unit_dirs;
-  logic     [             NUM_UNITS-1:0] gold_unit_negate;
-  logic     [             NUM_UNITS-1:0] gate_unit_negate;
-  logic     [               PHASE_W-1:0] gold_phase;
-  logic     [               PHASE_W-1:0] gate_phase;
-  logic     [                       3:0] gold_row_count;
-  logic     [                       3:0] gate_row_count;
-  logic                                  gold_out_busy;
-  logic                                  gate_out_busy;
-  logic                                  gold_row_valid;
-  logic                                  gate_row_valid;
-  logic     [                       3:0] gold_row_index;
-  logic     [                       3:0] gate_row_index;
-  mat_hdr_t                              gold_row_hdr;
-  mat_hdr_t                              gate_row_hdr;
-  token_t   [           TOKEN_DEPTH-1:0] gold_token_pipe;
-  token_t   [           TOKEN_DEPTH-1:0] gate_token_pipe;
-  logic                                  gold_diag_valid;
-  logic                                  gate_diag_valid;
-  logic     [                       2:0] gold_recip_count;
-  logic     [                       2:0] gate_recip_count;
-  logic     [                       5:0] gold_recip_valid;
-  logic     [                       5:0] gate_recip_valid;
-  logic     [                       5:0] gold_beat;
-  logic     [                       5:0] gate_beat;
-  logic                                  gold_draining;
-  logic                                  gate_draining;
-  logic     [              16*TAG_W-1:0] gold_first_tags;
-  logic     [              16*TAG_W-1:0] gate_first_tags;
-  logic     [ (SECOND_STAGES)*TAG_W-1:0] gold_second_tags;
-  logic     [ (SECOND_STAGES)*TAG_W-1:0] gate_second_tags;
-  logic     [            NUM_STAGES-1:0] gold_dir_negate;
-  logic     [            NUM_STAGES-1:0] gate_dir_negate;
-  logic     [NUM_STAGES*CORDIC_ITER-1:0] gold_dir_first;
-  logic     [NUM_STAGES*CORDIC_ITER-1:0] gate_dir_first;
-  logic     [NUM_STAGES*CORDIC_ITER-1:0] gold_dir_second;
-  logic     [NUM_STAGES*CORDIC_ITER-1:0] gate_dir_second;
-  logic                                  gold_lag_negate;
-  logic                                  gate_lag_negate;
-  logic     [           CORDIC_ITER-1:0] gold_lag_first;
-  logic     [           CORDIC_ITER-1:0] gate_lag_first;
-  logic     [           CORDIC_ITER-1:0] gold_lag_second;
-  logic     [           CORDIC_ITER-1:0] gate_lag_second;
+  logic                                gold_mat_ready;
+  logic                                gate_mat_ready;
+  logic                                gold_prep_valid;
+  logic                                gate_prep_valid;
+  logic                                gold_prep_last;
+  logic                                gate_prep_last;
+  logic   [                       2:0] gold_prep_kind;
+  logic   [                       2:0] gate_prep_kind;
+  logic   [                       3:0] gold_prep_index;
+  logic   [                       3:0] gate_prep_index;
+  logic   [ NUM_UNITS*UNIT_TAGS_W-1:0] gold_unit_tags;
+  logic   [ NUM_UNITS*UNIT_TAGS_W-1:0] gate_unit_tags;
+  logic   [ NUM_UNITS*UNIT_DIRS_W-1:0] gold_unit_dirs;
+  logic   [ NUM_UNITS*UNIT_DIRS_W-1:0] gate_unit_dirs;
+  logic   [             NUM_UNITS-1:0] gold_unit_negate;
+  logic   [             NUM_UNITS-1:0] gate_unit_negate;
+  logic   [             NUM_UNITS-1:0] gold_unit_lag_negate;
+  logic   [             NUM_UNITS-1:0] gate_unit_lag_negate;
+  logic   [ NUM_UNITS*CORDIC_ITER-1:0] gold_unit_lag_first;
+  logic   [ NUM_UNITS*CORDIC_ITER-1:0] gate_unit_lag_first;
+  logic   [ NUM_UNITS*CORDIC_ITER-1:0] gold_unit_lag_second;
+  logic   [ NUM_UNITS*CORDIC_ITER-1:0] gate_unit_lag_second;
+  logic   [             NUM_UNITS-1:0] gold_unit_rst_n;
+  logic   [             NUM_UNITS-1:0] gate_unit_rst_n;
+  logic                                gold_boundary_rst_n;
+  logic                                gate_boundary_rst_n;
+  logic                                gold_row_rst_n;
+  logic                                gate_row_rst_n;
+  logic                                gold_out_rst_n;
+  logic                                gate_out_rst_n;
+  logic   [               PHASE_W-1:0] gold_phase;
+  logic   [               PHASE_W-1:0] gate_phase;
+  logic   [                       3:0] gold_row_count;
+  logic   [                       3:0] gate_row_count;
+  logic                                gold_out_busy;
+  logic                                gate_out_busy;
+  token_t [           TOKEN_DEPTH-1:0] gold_token_pipe;
+  token_t [           TOKEN_DEPTH-1:0] gate_token_pipe;
+  logic   [                       2:0] gold_recip_count;
+  logic   [                       2:0] gate_recip_count;
+  logic   [                       5:0] gold_recip_valid;
+  logic   [                       5:0] gate_recip_valid;
+  logic   [                       5:0] gold_beat;
+  logic   [                       5:0] gate_beat;
+  logic                                gold_draining;
+  logic                                gate_draining;
+  logic   [              16*TAG_W-1:0] gold_first_tags;
+  logic   [              16*TAG_W-1:0] gate_first_tags;
+  logic   [ (SECOND_STAGES)*TAG_W-1:0] gold_second_tags;
+  logic   [ (SECOND_STAGES)*TAG_W-1:0] gate_second_tags;
+  logic   [            NUM_STAGES-1:0] gold_dir_negate;
+  logic   [            NUM_STAGES-1:0] gate_dir_negate;
+  logic   [NUM_STAGES*CORDIC_ITER-1:0] gold_dir_first;
+  logic   [NUM_STAGES*CORDIC_ITER-1:0] gate_dir_first;
+  logic   [NUM_STAGES*CORDIC_ITER-1:0] gold_dir_second;
+  logic   [NUM_STAGES*CORDIC_ITER-1:0] gate_dir_second;
 
   // COPIES
   tgl_qrd_gold u_gold (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .mat_valid             (mat_valid),
-      .mat_ready             (gold_mat_ready),
-      .mat_last              (mat_last),
-      .mat_row_index         (mat_row_index),
-      .mat_hdr               (mat_hdr),
-      .mat_row               (mat_row),
-      .prep_valid            (gold_prep_valid),
-      .prep_ready            (prep_ready),
-      .prep_last             (gold_prep_last),
-      .prep_kind             (gold_prep_kind),
-      .prep_index            (gold_prep_index),
-      .cut_start_negate      (gold_negate),
-      .cut_first_dir         (gold_first),
-      .cut_first_dir_last    (gold_first_last),
-      .cut_second_dir        (gold_second),
-      .cut_second_dir_last   (gold_second_last),
-      .obs_start_tag         (gold_start_tag),
-      .obs_unit_op_tag       (gold_unit_tags),
-      .obs_unit_dir_use      (gold_unit_dirs),
-      .obs_unit_start_negate (gold_unit_negate),
-      .obs_phase             (gold_phase),
-      .obs_row_count         (gold_row_count),
-      .obs_out_busy          (gold_out_busy),
-      .obs_row_valid         (gold_row_valid),
-      .obs_row_index         (gold_row_index),
-      .obs_row_hdr           (gold_row_hdr),
-      .obs_token_pipe        (gold_token_pipe),
-      .obs_diag_conv_valid   (gold_diag_valid),
-      .obs_recip_count       (gold_recip_count),
-      .obs_u_recip_valid_pipe(gold_recip_valid),
-      .obs_beat              (gold_beat),
-      .obs_draining          (gold_draining),
-      .obs_first_tags        (gold_first_tags),
-      .obs_second_tags       (gold_second_tags),
-      .obs_negate            (gold_dir_negate),
-      .obs_dir_first         (gold_dir_first),
-      .obs_dir_second        (gold_dir_second),
-      .obs_lag_negate        (gold_lag_negate),
-      .obs_lag_first         (gold_lag_first),
-      .obs_lag_second        (gold_lag_second)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .mat_valid                 (mat_valid),
+      .mat_ready                 (gold_mat_ready),
+      .mat_last                  (mat_last),
+      .mat_row_index             (mat_row_index),
+      .mat_hdr                   (mat_hdr),
+      .mat_row                   (mat_row),
+      .prep_valid                (gold_prep_valid),
+      .prep_ready                (prep_ready),
+      .prep_last                 (gold_prep_last),
+      .prep_kind                 (gold_prep_kind),
+      .prep_index                (gold_prep_index),
+      .cut_start_negate          (gold_negate),
+      .cut_first_dir             (gold_first),
+      .cut_first_dir_last        (gold_first_last),
+      .cut_second_dir            (gold_second),
+      .cut_second_dir_last       (gold_second_last),
+      .obs_start_tag             (gold_start_tag),
+      .obs_unit_op_tag           (gold_unit_tags),
+      .obs_unit_dir_use          (gold_unit_dirs),
+      .obs_unit_start_negate     (gold_unit_negate),
+      .obs_unit_lag_negate       (gold_unit_lag_negate),
+      .obs_unit_lag_first        (gold_unit_lag_first),
+      .obs_unit_lag_second       (gold_unit_lag_second),
+      .obs_unit_stage_rst_n      (gold_unit_rst_n),
+      .obs_row_rst_n             (gold_row_rst_n),
+      .obs_out_rst_n             (gold_out_rst_n),
+      .obs_u_boundary_stage_rst_n(gold_boundary_rst_n),
+      .obs_phase                 (gold_phase),
+      .obs_row_count             (gold_row_count),
+      .obs_out_busy              (gold_out_busy),
+      .obs_token_pipe            (gold_token_pipe),
+      .obs_recip_count           (gold_recip_count),
+      .obs_u_recip_valid_pipe    (gold_recip_valid),
+      .obs_beat                  (gold_beat),
+      .obs_draining              (gold_draining),
+      .obs_first_tags            (gold_first_tags),
+      .obs_second_tags           (gold_second_tags),
+      .obs_negate                (gold_dir_negate),
+      .obs_dir_first             (gold_dir_first),
+      .obs_dir_second            (gold_dir_second)
   );
 
   tgl_qrd_gate u_gate (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .mat_valid             (mat_valid),
-      .mat_ready             (gate_mat_ready),
-      .mat_last              (mat_last),
-      .mat_row_index         (mat_row_index),
-      .mat_hdr               (mat_hdr),
-      .mat_row               (mat_row),
-      .prep_valid            (gate_prep_valid),
-      .prep_ready            (prep_ready),
-      .prep_last             (gate_prep_last),
-      .prep_kind             (gate_prep_kind),
-      .prep_index            (gate_prep_index),
-      .cut_start_negate      (gate_negate),
-      .cut_first_dir         (gate_first),
-      .cut_first_dir_last    (gate_first_last),
-      .cut_second_dir        (gate_second),
-      .cut_second_dir_last   (gate_second_last),
-      .obs_start_tag         (gate_start_tag),
-      .obs_unit_op_tag       (gate_unit_tags),
-      .obs_unit_dir_use      (gate_unit_dirs),
-      .obs_unit_start_negate (gate_unit_negate),
-      .obs_phase             (gate_phase),
-      .obs_row_count         (gate_row_count),
-      .obs_out_busy          (gate_out_busy),
-      .obs_row_valid         (gate_row_valid),
-      .obs_row_index         (gate_row_index),
-      .obs_row_hdr           (gate_row_hdr),
-      .obs_token_pipe        (gate_token_pipe),
-      .obs_diag_conv_valid   (gate_diag_valid),
-      .obs_recip_count       (gate_recip_count),
-      .obs_u_recip_valid_pipe(gate_recip_valid),
-      .obs_beat              (gate_beat),
-      .obs_draining          (gate_draining),
-      .obs_first_tags        (gate_first_tags),
-      .obs_second_tags       (gate_second_tags),
-      .obs_negate            (gate_dir_negate),
-      .obs_dir_first         (gate_dir_first),
-      .obs_dir_second        (gate_dir_second),
-      .obs_lag_negate        (gate_lag_negate),
-      .obs_lag_first         (gate_lag_first),
-      .obs_lag_second        (gate_lag_second)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .mat_valid                 (mat_valid),
+      .mat_ready                 (gate_mat_ready),
+      .mat_last                  (mat_last),
+      .mat_row_index             (mat_row_index),
+      .mat_hdr                   (mat_hdr),
+      .mat_row                   (mat_row),
+      .prep_valid                (gate_prep_valid),
+      .prep_ready                (prep_ready),
+      .prep_last                 (gate_prep_last),
+      .prep_kind                 (gate_prep_kind),
+      .prep_index                (gate_prep_index),
+      .cut_start_negate          (gate_negate),
+      .cut_first_dir             (gate_first),
+      .cut_first_dir_last        (gate_first_last),
+      .cut_second_dir            (gate_second),
+      .cut_second_dir_last       (gate_second_last),
+      .obs_start_tag             (gate_start_tag),
+      .obs_unit_op_tag           (gate_unit_tags),
+      .obs_unit_dir_use          (gate_unit_dirs),
+      .obs_unit_start_negate     (gate_unit_negate),
+      .obs_unit_lag_negate       (gate_unit_lag_negate),
+      .obs_unit_lag_first        (gate_unit_lag_first),
+      .obs_unit_lag_second       (gate_unit_lag_second),
+      .obs_unit_stage_rst_n      (gate_unit_rst_n),
+      .obs_row_rst_n             (gate_row_rst_n),
+      .obs_out_rst_n             (gate_out_rst_n),
+      .obs_u_boundary_stage_rst_n(gate_boundary_rst_n),
+      .obs_phase                 (gate_phase),
+      .obs_row_count             (gate_row_count),
+      .obs_out_busy              (gate_out_busy),
+      .obs_token_pipe            (gate_token_pipe),
+      .obs_recip_count           (gate_recip_count),
+      .obs_u_recip_valid_pipe    (gate_recip_valid),
+      .obs_beat                  (gate_beat),
+      .obs_draining              (gate_draining),
+      .obs_first_tags            (gate_first_tags),
+      .obs_second_tags           (gate_second_tags),
+      .obs_negate                (gate_dir_negate),
+      .obs_dir_first             (gate_dir_first),
+      .obs_dir_second            (gate_dir_second)
   );
 
   // LOOKUPS
@@ -321,7 +336,6 @@ module tgl_qrd_miter
     for (int count = 0; count < AGE_MAX; count++) begin
       if (int'(age) == count && int'(gold_phase) != residue(count)) history_ok = 1'b0;
     end
-    if (gold_row_valid && age < 8'd14) history_ok = 1'b0;
     for (int position = 0; position < TOKEN_DEPTH; position++) begin
       if (gold_token_pipe[position].valid && age < 8'(15 + position)) history_ok = 1'b0;
     end
@@ -399,7 +413,8 @@ module tgl_qrd_miter
   // DIRECTION REGISTERS
   // A register group was last written by the operation of its stage that is now between 1 and 15
   // positions past the group. If that operation was valid, the group holds the shared value in both
-  // copies. The lag registers hold the directions of the operation one position past them.
+  // copies. The lag registers of every unit hold the directions of the operation one position past
+  // them.
   logic dirs_ok;
 
   always_comb begin
@@ -418,13 +433,21 @@ module tgl_qrd_miter
         end
       end
     end
-    for (int position = 0; position < CELL_LATENCY; position++) begin
-      if (op_valid[position] && register_dirs(
-              gold_lag_negate, gold_lag_first, gold_lag_second, position
-          ) != register_dirs(
-              gate_lag_negate, gate_lag_first, gate_lag_second, position
-          ))
-        dirs_ok = 1'b0;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      for (int position = 0; position < CELL_LATENCY; position++) begin
+        if (op_valid[position] && register_dirs(
+                gold_unit_lag_negate[unit],
+                gold_unit_lag_first[unit*CORDIC_ITER+:CORDIC_ITER],
+                gold_unit_lag_second[unit*CORDIC_ITER+:CORDIC_ITER],
+                position
+            ) != register_dirs(
+                gate_unit_lag_negate[unit],
+                gate_unit_lag_first[unit*CORDIC_ITER+:CORDIC_ITER],
+                gate_unit_lag_second[unit*CORDIC_ITER+:CORDIC_ITER],
+                position
+            ))
+          dirs_ok = 1'b0;
+      end
     end
   end
 
@@ -433,13 +456,9 @@ module tgl_qrd_miter
 
   always_comb begin
     state_equal = gold_phase == gate_phase && gold_row_count == gate_row_count &&
-        gold_out_busy == gate_out_busy && gold_row_valid == gate_row_valid &&
-        gold_diag_valid == gate_diag_valid && gold_recip_count == gate_recip_count &&
+        gold_out_busy == gate_out_busy && gold_recip_count == gate_recip_count &&
         gold_recip_valid == gate_recip_valid && gold_beat == gate_beat &&
         gold_draining == gate_draining;
-    if (gold_row_valid &&
-        (gold_row_index != gate_row_index || gold_row_hdr.ports != gate_row_hdr.ports))
-      state_equal = 1'b0;
     for (int position = 0; position < TOKEN_DEPTH; position++) begin
       if (gold_token_pipe[position].valid != gate_token_pipe[position].valid) state_equal = 1'b0;
       if (gold_token_pipe[position].valid && gold_token_pipe[position] != gate_token_pipe[position])
@@ -447,11 +466,21 @@ module tgl_qrd_miter
     end
   end
 
+  // RESET STAGES
+  // Every reset stage of both copies holds rst_n of the last cycle.
+  logic resets_ok;
+
+  always_comb begin
+    resets_ok = gold_row_rst_n == rst_n_stage && gate_row_rst_n == rst_n_stage &&
+        gold_out_rst_n == rst_n_stage && gate_out_rst_n == rst_n_stage &&
+        gold_boundary_rst_n == rst_n_stage && gate_boundary_rst_n == rst_n_stage &&
+        gold_unit_rst_n == {NUM_UNITS{rst_n_stage}} && gate_unit_rst_n == {NUM_UNITS{rst_n_stage}};
+  end
+
   // CELL TAGS AND DIRECTIONS
   // The layout is checked by the shift of the token valid bits through each cell.
   logic [NUM_UNITS-1:0][CELL_LATENCY-1:0] gold_valid;
   logic [NUM_UNITS-1:0][CELL_LATENCY-1:0] gold_valid_q;
-  logic                                   rst_n_q;
 
   always_comb begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
@@ -461,10 +490,7 @@ module tgl_qrd_miter
     end
   end
 
-  always_ff @(posedge clk) begin
-    gold_valid_q <= gold_valid;
-    rst_n_q <= rst_n;
-  end
+  always_ff @(posedge clk) gold_valid_q <= gold_valid;
 
   logic cells_equal;
   logic outputs_equal;
@@ -485,7 +511,8 @@ module tgl_qrd_miter
             cells_equal = 1'b0;
           if (position == 0 && gold_unit_negate[unit] != gate_unit_negate[unit]) cells_equal = 1'b0;
         end
-        if (position > 0 && rst_n_q && gold_valid[unit][position] != gold_valid_q[unit][position-1])
+        if (position > 0 && rst_n_stage_q &&
+            gold_valid[unit][position] != gold_valid_q[unit][position-1])
           cells_equal = 1'b0;
       end
     end
@@ -503,7 +530,7 @@ module tgl_qrd_miter
       outputs_equal = 1'b0;
   end
 
-  // The cell and output checks are the claim. The other four are the invariant that makes it
+  // The cell and output checks are the claim. The others are the invariant that makes it
   // inductive, and they are proved with it.
   always_comb if (started) assert (cells_equal);
   always_comb if (started) assert (outputs_equal);
@@ -511,6 +538,8 @@ module tgl_qrd_miter
   always_comb if (started) assert (history_ok);
   always_comb if (started) assert (links_ok);
   always_comb if (started) assert (dirs_ok);
+  always_comb if (warmup != 2'd0) assert (resets_ok);
+  always_comb if (warmup == 2'd1) assert (!rst_n_stage);
 
   // REACH
   // A stage-0 cell with a valid token reads the boundary directions, and the faulty copy starts an
@@ -531,6 +560,6 @@ module tgl_qrd_miter
 
   always_comb cover (started && stage0_read);
 
-  always_comb cover (started && rst_n && gate_start_tag.busy && !gold_start_tag.busy);
+  always_comb cover (started && rst_n_stage && gate_start_tag.busy && !gold_start_tag.busy);
 
 endmodule
