@@ -145,15 +145,19 @@ Step                                                Budget      Design
 channel ingress, last row beat to the first row     16          12
 offered
 wait for the QR array's row grid (a row every 15)               0 to 14
-QR array, first row in to last context beat out     417         412
+QR array, first row in to last context beat out     417         416
 reduction at the cap of 16, last QR beat to last    600         547 bound,
 reduced beat                                                    529 seen
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
-total                                               1,024       1,021 bound
+total                                               1,024       1,025 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 412 cycles (``make test``, test ``unit_qrd``) and the 529 cycles seen in the reduction (``make test``, test ``unit_lll``), both measured at 9e1ff3d. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``make test``, test ``unit_lll``, at 9e1ff3d). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls), and the sum of the chain comes to 1,021 cycles. ``top_full_prep_paced`` measures 954 cycles on cap-heavy channels at one matrix per 336 cycles (``make test`` at 9e1ff3d).
+The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 529 cycles seen in the reduction (``make test``, test ``unit_lll``, at 9e1ff3d). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``make test``, test ``unit_lll``, at 9e1ff3d). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+
+The registers that the layout of the QR array needs (see QR array) made the array 6 cycles longer, because the step from one boundary row to the next grew from 18 to 19 cycles and stage 7 now starts 133 cycles after its row instead of 127. We took 2 cycles back inside the array: a row now goes straight into the row registers, and the last diagonal is rounded on its way into the reciprocal unit rather than in a register of its own. The sum of the chain is therefore 1,025 cycles, one cycle above the requirement, and that cycle has to come from another step of the chain. We found no further cycle inside the array. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
+
+``top_full_prep_paced`` measures 963 cycles on cap-heavy channels at one matrix per 336 cycles, and ``top_full_prep_loaded`` 964 (``make run-top_full_prep_paced`` and ``make run-top_full_prep_loaded`` at 75c63b5). ``top_full_prep_paced`` measured 959 cycles at e98c449, before the change.
 
 Context store write stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -176,7 +180,7 @@ QROW 15, the last beat               rotation bank, LLR read    3
 BOUNDS and the other RCOL beats      nothing                    0
 ===================================  =========================  ==========
 
-The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain stays within the requirement at 989 + 32 = 1,021 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 547 + 32 = 613 of its 672 cycles.
+The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 993 + 32 = 1,025 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 547 + 32 = 613 of its 672 cycles.
 
 Our sources send the beats of a context back to back. A load window can then put the stream in step with its bank only once, so such a context is held at most 9 cycles (1 on the transform beats, 1 on DIAG, 4 on the tree rows and 3 on the rows of Q, the last beat included), or 8 without reduction.
 
@@ -186,6 +190,36 @@ QR array
 --------
 
 The array follows the triangular systolic structure: 8 boundary cells and 28 internal cells for R, extended by 16 columns that turn the appended identity into Q1^H and one column that carries the displacement. Instead of feeding the eight extension rows sigma I, the array state starts at R = sigma I and at sigma (1 + j) in the displacement column for each used layer. Each boundary cell runs two vectoring CORDICs (the phase of the incoming element, then the Givens angle), and each internal cell three rotations driven by the boundary's direction bits. The 164 internal cells are folded onto 12 cell units of three CORDIC engines each, and the 8 boundary cells onto a boundary unit of two, 38 engines in all, by a static schedule (``rtl/tgl_qrd_sched_pkg.sv``, generated by ``dv/unit/qrd/gen_sched.py``). A row every 16 cycles would need about 32 engines, but under the pipelining rule of one multiply or two adds per stage it gives about 409 cycles of latency, so we took 15 cycles and the engines that period needs.
+
+Rows enter every 15 cycles at phase 0. A row is taken in the cycle before phase 0, straight into the row registers, with the columns at or above the layer count set to zero. The displacement input is summed from the row registers over the next two cycles. Boundary row ``s`` starts ``19 s`` cycles after its row enters, and every internal cell starts 1 to 15 cycles after the boundary of its row. A cell one cycle behind its boundary takes the directions that the boundary computed in the last cycle, and every other cell reads them from the boundary's direction registers of its row one stage ahead of their use.
+
+The units, the boundary and the array logic are laid out apart, so every word that crosses the array ends in a register of the unit that uses it, with at most a select in front of that register. Such a path does not depend on where the floorplan puts its ends.
+
+===============================  ============================  =============================================
+Word                             Driven by                     Registered at the receiver
+===============================  ============================  =============================================
+``rst_n``                        port                          one reset register in each internal unit and
+                                                               in the boundary, two in the array logic (row
+                                                               side and output side)
+``unit_x``, the x of each unit   gain compensation register    after the unit select, and again after the
+                                                               row select, in each internal unit. After the
+                                                               unit select in the boundary
+``row_x``, the row registers     array logic                   after the row select in each internal unit
+``live_negate``, ``live_first``  boundary engines, this cycle  lag registers in each internal unit
+``live_second``
+``negate``, ``dir_first``,       boundary direction registers  ``pre_negate`` and ``pre_dir`` after the stage
+``dir_second``                                                 select in each internal unit
+``phase``, ``token_pipe``,      array logic                   registers after the table lookup or the stage
+``params``                                                     select in each unit and in the boundary
+===============================  ============================  =============================================
+
+The register after the unit select of the boundary makes each step from one boundary row to the next 19 cycles instead of 18. The two registers of an internal unit keep the cells of a column 19 cycles apart. With one register a column would be 18 cycles apart, a multiple of 3, so it would meet only a third of the 15 phases, and ``gen_sched.py`` finds no schedule for 12 units that way (13 would be needed). The row words take one register, so a stage-0 cell can still start one cycle after its boundary. The lag registers sit in the internal units and not in the boundary, so the directions of a cell one cycle behind its boundary take no extra cycle. The path into them runs from a boundary register through at most one adder of the boundary engine to a register of the unit.
+
+Two paths keep logic behind a crossing. Column 0 of the row registers feeds the head stage of the boundary directly for stage 0, which is its only load, so it can be placed beside the boundary. The last diagonal is rounded between the boundary's ``out_value`` and the reciprocal unit, whose first stage only normalizes.
+
+From the first row taken to the last context beat, the array takes 416 cycles when the last row updates the state (16 ports) and 407 when the last row is held, at one matrix every 240 cycles. ``unit_qrd`` and the unit checker require both figures exactly, and the 240-cycle interval (``make run-unit_qrd`` at 75c63b5).
+
+The reset registers of every part capture ``rst_n`` in the same cycle, so all parts leave reset together and their phases stay aligned after a reset of any length. If ``rst_n`` is high from cycle ``n`` on, the reset registers are high from cycle ``n + 1``, the phase is 0 in cycle ``n + 1``, and ``mat.ready`` is first high in cycle ``n + 15``, the first take phase. ``mat.ready`` is low in every cycle in which ``rst_n`` or a reset register is low, and ``tgl_qrd_check`` asserts this for every reset register of the array. The take does not wait for ``rst_n`` itself, which keeps the port out of the enables of the row registers. A row taken in the first cycle of a reset, while ``mat.ready`` is low at the port, is cleared by the reset registers in the next cycle. The beat register of ``prep`` is cleared at the end of the second reset cycle, so ``prep.valid`` is masked by the output-side reset register until then.
 
 Lattice reduction
 -----------------
@@ -332,6 +366,8 @@ All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time
 ``qrd`` (``make pnr-qrd`` at 90fe85d, with the boundary cell and the reciprocal laid out again as blocks up to M5 at the same commit) was synthesized with its 14 blocks as boxes to 32,378 cells, of which 8,309 are registers, and every box was matched to its row. At 30 % utilization the core is 510,164 um2, about 714 um square, for 153,618 um2 of cells and blocks. The clock tree repair left setup 168 ps short at WC by its estimate, at the ``unit_x`` pins of the units, which take the outputs of every other unit across the die. Global routing with the blocks under M7 was 1,475,731 tracks short in its first routes and 211 tracks short on 206 gcell edges after its 30 extra rounds. After the repair that follows it, the incremental routing left the die too crowded, all nets were routed anew, and the router stopped on its congestion limit after 1,481 s of the flow, so ``qrd`` has no figures. The router names the edge of the boundary cell (``u_boundary``), which 2,336 nets must cross over 1,943 tracks. The boundary cell is a macro 63 um square with 1,797 pins, and its direction and negate words reach every unit. The run also counted 2 % of the die over what detailed routing can fill, up to 154 % near (535.8, 308.9) um. Before a second attempt, the boundary cell should be given a larger die or a channel of its own, and the broadcast words a register stage or a placement of the units around their sources. Pins of the unit and boundary abstracts were reported without a timing arc, among them ``out_col[3]`` of units 0 to 2 and ``lag_second[0]`` of the boundary cell, so no path through these pins would be timed in the parent.
 
 The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and 40 hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These are its best figures. Closing it needs a register stage of the reset near each unit and either a register stage on the broadcast words or a placement of the units around their sources, which changes the RTL of ``tgl_qrd``.
+
+The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle. ``rst_n`` still reaches ``mat.ready`` through one gate. These RTL changes have not yet been through ``make pnr``.
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~
