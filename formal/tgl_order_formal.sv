@@ -54,13 +54,13 @@ module tgl_order_formal
   tgl_rsc_if    rsc ();
   tgl_iter_res_if rescored ();
 
-  logic              s_re_tready;
-  logic              re_in;
-  logic              early_last;
-  logic              late_last;
-  logic [SLOT_W:0]   job_seq;
-  wait_e             waiting;
-  logic [SLOT_W-1:0] job_slot;
+  logic                 s_re_tready;
+  logic                 re_in;
+  logic                 early_last;
+  logic                 late_last;
+  logic [JOB_SEQ_W-1:0] job_seq;
+  wait_e                waiting;
+  logic [SLOT_W-1:0]    job_slot;
 
   assign job.valid = job_valid;
   assign job.desc = job_desc;

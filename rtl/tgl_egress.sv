@@ -410,8 +410,13 @@ module tgl_egress
   assign credit.give = re_done && !beat_rescore;
   assign evt.re_out = re_done;
   assign evt.job_done = job_end;
-  assign evt.llr_held = m_llr_tvalid && !m_llr_tready;
   assign job.advance = job_end;
+
+  // The held state of m_llr leaves from a register, like the wait outputs of ingress.
+  always_ff @(posedge clk) begin
+    if (reset) evt.llr_held <= 1'b0;
+    else evt.llr_held <= m_llr_tvalid && !m_llr_tready;
+  end
 
   // DRAIN
   // After drain_req only the presented beat and, for an open job, one closing beat leave.

@@ -10,12 +10,12 @@ interface tgl_evt_if;
   logic ch_late_last;
   logic apr_early_last;
   logic apr_late_last;
-  logic [SLOT_W:0] ch_seq;  // job the channel side reports on, counted in push order
+  logic [JOB_SEQ_W-1:0] ch_seq;  // job the channel side reports on, counted in push order
   wait_e ch_waiting;
-  logic [SLOT_W:0] re_seq;  // oldest job the RE side holds
+  logic [JOB_SEQ_W-1:0] re_seq;  // oldest job the RE side holds
   wait_e re_waiting;
   logic apr_waiting;  // the oldest open rescore job waits for a priori beats
-  logic [SLOT_W:0] apr_done;  // rescore jobs whose a priori input is complete
+  logic [JOB_SEQ_W-1:0] apr_done;  // rescore jobs whose a priori input is complete
   logic ctx_ready;  // a context became READY
   logic lll_cap;
   logic lll_overflow;

@@ -33,26 +33,24 @@ module tgl_ingress
            tgl_evt_if.ingress                 evt
 );
 
-  localparam int SEQ_W = SLOT_W + 1;
-
-  logic              re_in;
-  logic              re_early_last;
-  logic              re_late_last;
-  logic  [SEQ_W-1:0] re_seq;
-  wait_e             re_waiting;
-  logic              matrix_in;
-  logic              ch_early_last;
-  logic              ch_late_last;
-  logic  [SEQ_W-1:0] ch_seq;
-  wait_e             ch_waiting;
+  logic                  re_in;
+  logic                  re_early_last;
+  logic                  re_late_last;
+  logic  [JOB_SEQ_W-1:0] re_seq;
+  wait_e                 re_waiting;
+  logic                  matrix_in;
+  logic                  ch_early_last;
+  logic                  ch_late_last;
+  logic  [JOB_SEQ_W-1:0] ch_seq;
+  wait_e                 ch_waiting;
 
   // DRAINING
   // The input streams stop for the drain phase of a soft reset, so no beat is taken between the
   // SOFT_RESET write and the flush.
-  logic              s_re_valid;
-  logic              s_re_ready;
-  logic              s_ch_valid;
-  logic              s_ch_ready;
+  logic                  s_re_valid;
+  logic                  s_re_ready;
+  logic                  s_ch_valid;
+  logic                  s_ch_ready;
 
   assign s_re_valid  = s_re_tvalid && !ctl.drain_req;
   assign s_re_tready = s_re_ready && !ctl.drain_req;
@@ -63,7 +61,6 @@ module tgl_ingress
   // Two assembled REs are enough to keep admission busy at full rate, and a deeper queue would only add
   // waiting time to the RE latency.
   tgl_ingress_re #(
-      .SEQ_W       (SEQ_W),
       .RE_CREDITS_P(RE_CREDITS_P),
       .FIFO_DEPTH  (2),
       .ITER_EN     (ITER_EN)
@@ -93,9 +90,7 @@ module tgl_ingress
   // is laid out whole.
   tgl_ch_rows_if ch_rows ();
 
-  tgl_ingress_ch #(
-      .SEQ_W(SEQ_W)
-  ) u_ch (
+  tgl_ingress_ch u_ch (
       .clk        (clk),
       .rst_n      (rst_n),
       .dp_reset   (ctl.dp_reset),
@@ -165,7 +160,7 @@ module tgl_ingress
   // EVENTS
   // The register file compares each side's seq with the oldest job of the table. Rescore jobs leave
   // the RE side when handed over, so the a priori side reports them by the count of those it has ended.
-  logic [SEQ_W-1:0] apr_done;
+  logic [JOB_SEQ_W-1:0] apr_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
@@ -175,12 +170,26 @@ module tgl_ingress
     end
   end
 
-  assign evt.ch_seq = ch_seq;
-  assign evt.ch_waiting = ch_waiting;
-  assign evt.re_seq = re_seq;
-  assign evt.re_waiting = re_waiting;
-  assign evt.apr_waiting = apr_waiting;
-  assign evt.apr_done = apr_done;
+  // WAIT STATUS
+  // The wait and seq outputs leave from registers, so no path runs from the stream ports into the
+  // STATUS logic of the register file, which keeps the oldest job one cycle late to match.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.ch_seq <= '0;
+      evt.ch_waiting <= WAIT_NONE;
+      evt.re_seq <= '0;
+      evt.re_waiting <= WAIT_NONE;
+      evt.apr_waiting <= 1'b0;
+      evt.apr_done <= '0;
+    end else begin
+      evt.ch_seq <= ch_seq;
+      evt.ch_waiting <= ch_waiting;
+      evt.re_seq <= re_seq;
+      evt.re_waiting <= re_waiting;
+      evt.apr_waiting <= apr_waiting;
+      evt.apr_done <= apr_done;
+    end
+  end
 
   assign evt.re_in = re_in;
   assign evt.matrix_in = matrix_in;

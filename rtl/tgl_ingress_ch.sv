@@ -1,26 +1,24 @@
 // Channel ingress: claims each matrix's context, sorts its layers by column norm and feeds QR.
 module tgl_ingress_ch
   import tgl_pkg::*;
-#(
-    parameter int SEQ_W = SLOT_W + 1
-) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               dp_reset,
-    input  logic                               flush,
-    input  logic                               s_ch_tvalid,
-    output logic                               s_ch_tready,
-    input  logic                  [AXIS_W-1:0] s_ch_tdata,
-    input  logic                               s_ch_tlast,
-           tgl_job_if.client                   job,
-           tgl_ctx_ch_if.ingress               ctx,
-           tgl_mat_if.source                   mat,
-           tgl_ch_rows_if.ingress              rows,
-    output logic                               matrix_in,
-    output logic                               early_last,
-    output logic                               late_last,
-    output logic                  [ SEQ_W-1:0] job_seq,      // job whose beats the side takes next
-    output wait_e                              waiting       // WAIT_S_CH, WAIT_CTX or WAIT_NONE
+(
+    input logic clk,
+    input logic rst_n,
+    input logic dp_reset,
+    input logic flush,
+    input logic s_ch_tvalid,
+    output logic s_ch_tready,
+    input logic [AXIS_W-1:0] s_ch_tdata,
+    input logic s_ch_tlast,
+    tgl_job_if.client job,
+    tgl_ctx_ch_if.ingress ctx,
+    tgl_mat_if.source mat,
+    tgl_ch_rows_if.ingress rows,
+    output logic matrix_in,
+    output logic early_last,
+    output logic late_last,
+    output logic [JOB_SEQ_W-1:0] job_seq,  // job whose beats the side takes next
+    output wait_e waiting  // WAIT_S_CH, WAIT_CTX or WAIT_NONE
 );
 
   localparam int ROWS = MAX_PORTS;
@@ -57,20 +55,20 @@ module tgl_ingress_ch
   assign live  = rst_n && !dp_reset;
 
   // JOB WALK
-  logic               walk_active;
-  logic               walk_bank;
-  logic [LAYER_W-1:0] walk_layers;
-  logic [ PORT_W-1:0] walk_ports;
-  mod_e               walk_modulation;
-  logic [  CAP_W-1:0] walk_swap_cap;
-  logic [ SLOT_W-1:0] walk_slot;
-  logic [  PRB_W-1:0] walk_prb;
-  logic [  PRB_W-1:0] walk_left;  // PRBs of the job after walk_prb
-  logic [  SEQ_W-1:0] walk_seq;
-  logic               job_take;
-  logic               job_skip;
-  logic               header_fire;
-  logic               walk_done;
+  logic                 walk_active;
+  logic                 walk_bank;
+  logic [  LAYER_W-1:0] walk_layers;
+  logic [   PORT_W-1:0] walk_ports;
+  mod_e                 walk_modulation;
+  logic [    CAP_W-1:0] walk_swap_cap;
+  logic [   SLOT_W-1:0] walk_slot;
+  logic [    PRB_W-1:0] walk_prb;
+  logic [    PRB_W-1:0] walk_left;  // PRBs of the job after walk_prb
+  logic [JOB_SEQ_W-1:0] walk_seq;
+  logic                 job_take;
+  logic                 job_skip;
+  logic                 header_fire;
+  logic                 walk_done;
 
   assign job_take = !walk_active && job.valid;
   assign job_skip = job_take && (job.desc.pass == PASS_RESCORE);
@@ -116,29 +114,29 @@ module tgl_ingress_ch
   assign ctx.claim = header_fire;
 
   // BUFFER STATE
-  buf_state_e               buf_state   [BUFFERS];
-  mat_hdr_t                 buf_hdr     [BUFFERS];
-  logic       [NROWS_W-1:0] buf_rows    [BUFFERS];  // rows received, later rows read as zero
-  logic       [  SEQ_W-1:0] buf_seq     [BUFFERS];
-  logic       [BUFFERS-1:0] buf_sorted;
-  logic       [BUFFERS-1:0] buf_sigma;
-  logic       [BUFFERS-1:0] buf_inv;
+  buf_state_e                 buf_state   [BUFFERS];
+  mat_hdr_t                   buf_hdr     [BUFFERS];
+  logic       [  NROWS_W-1:0] buf_rows    [BUFFERS];  // rows received, later rows read as zero
+  logic       [JOB_SEQ_W-1:0] buf_seq     [BUFFERS];
+  logic       [  BUFFERS-1:0] buf_sorted;
+  logic       [  BUFFERS-1:0] buf_sigma;
+  logic       [  BUFFERS-1:0] buf_inv;
 
   // RECEIVE
-  rx_state_e                rx_state;
-  logic       [  ROW_W-1:0] rx_row;
-  logic                     write_buf;
-  logic                     read_buf;
-  logic                     row_fire;
-  logic                     row_room;
-  logic                     drop_fire;
-  logic                     take_header;
-  logic                     out_busy;
-  logic                     out_buf;
-  logic       [NROWS_W-1:0] out_row;
-  logic                     matrix_end;
-  logic                     last_row;
-  row_t                     row_masked;
+  rx_state_e                  rx_state;
+  logic       [    ROW_W-1:0] rx_row;
+  logic                       write_buf;
+  logic                       read_buf;
+  logic                       row_fire;
+  logic                       row_room;
+  logic                       drop_fire;
+  logic                       take_header;
+  logic                       out_busy;
+  logic                       out_buf;
+  logic       [  NROWS_W-1:0] out_row;
+  logic                       matrix_end;
+  logic                       last_row;
+  row_t                       row_masked;
 
   // A buffer is handed back when its output starts, so the next matrix may overwrite a row only
   // after the output register has taken it.

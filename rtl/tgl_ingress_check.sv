@@ -33,7 +33,7 @@ module tgl_ingress_check
     input logic                                              rsc_ready,
     input logic                                              apr_waiting,
     input logic                                              apr_job_end,
-    input logic       [              SLOT_W:0]               apr_done,
+    input logic       [         JOB_SEQ_W-1:0]               apr_done,
     input logic                                              re_valid,
     input re_sb_t                                            re_sb,
     input logic                                              ctx_re_bank,
@@ -107,7 +107,7 @@ module tgl_ingress_check
 
   // STATUS finds the oldest open rescore job by the count of those the a priori side has ended, so the
   // side must end only jobs that were handed over, and wait only while one of them is open.
-  logic [SLOT_W:0] rescore_handed;
+  logic [JOB_SEQ_W-1:0] rescore_handed;
 
   always_ff @(posedge clk) begin
     if (in_reset) rescore_handed <= '0;

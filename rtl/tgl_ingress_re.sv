@@ -2,7 +2,6 @@
 module tgl_ingress_re
   import tgl_pkg::*;
 #(
-    parameter int SEQ_W = SLOT_W + 1,
     parameter int RE_CREDITS_P = RE_CREDITS,
     parameter int RUN_RES_P = RUN_RES,  // REs of a PRB run
     parameter int LOAD_LEAD_P = LOAD_LEAD,
@@ -27,7 +26,7 @@ module tgl_ingress_re
     output logic re_in,
     output logic early_last,
     output logic late_last,
-    output logic [SEQ_W-1:0] job_seq,  // oldest job the side still holds
+    output logic [JOB_SEQ_W-1:0] job_seq,  // oldest job the side still holds
     output wait_e waiting  // WAIT_S_RE, WAIT_CTX, WAIT_EGRESS or WAIT_NONE
 );
 
@@ -42,26 +41,26 @@ module tgl_ingress_re
   typedef logic [MAX_PORTS-1:0][WORD_W-1:0] y_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    re_sb_t           sb;
-    y_t               y;
+    logic [JOB_SEQ_W-1:0] seq;
+    re_sb_t               sb;
+    y_t                   y;
   } re_entry_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0]   seq;
-    logic [SLOT_W-1:0]  slot;
-    logic [TAG_W-1:0]   tag;
-    logic [WIN_W-1:0]   win_base;
-    logic               bank;
-    logic [PRB_W-1:0]   prb;
-    logic               entry;
-    logic               first_of_job;
-    logic               last_of_job;
-    logic [LAYER_W-1:0] layers;
-    logic [PORT_W-1:0]  ports;
-    mod_e               modulation;
-    logic [K_W-1:0]     k;
-    pass_e              pass;
+    logic [JOB_SEQ_W-1:0] seq;
+    logic [SLOT_W-1:0]    slot;
+    logic [TAG_W-1:0]     tag;
+    logic [WIN_W-1:0]     win_base;
+    logic                 bank;
+    logic [PRB_W-1:0]     prb;
+    logic                 entry;
+    logic                 first_of_job;
+    logic                 last_of_job;
+    logic [LAYER_W-1:0]   layers;
+    logic [PORT_W-1:0]    ports;
+    mod_e                 modulation;
+    logic [K_W-1:0]       k;
+    pass_e                pass;
   } run_t;
 
   typedef enum logic [1:0] {
@@ -101,22 +100,22 @@ module tgl_ingress_re
   // Runs are listed from the descriptors ahead of the REs, because the next run's trigger is due
   // LOAD_LEAD_P cycles before its first RE arrives, possibly in the next job. The job pointer
   // therefore advances once the job's last run is listed.
-  logic             gen_active;
-  run_t             gen_job;  // fields that hold for every run of the job
-  logic [PRB_W-1:0] gen_first_prb;
-  logic [SEQ_W-1:0] gen_seq;
-  logic [PRB_W-1:0] gen_prb;
-  logic [PRB_W-1:0] gen_prb_left;
-  logic [PRB_W-1:0] gen_prb_span;  // prb_count - 1
-  logic [SYM_W-1:0] gen_sym_left;
-  logic             gen_first;
-  logic             gen_entry;
-  logic             gen_push;
-  logic             gen_last;
-  logic             job_take;
-  logic             job_skip;
+  logic                 gen_active;
+  run_t                 gen_job;  // fields that hold for every run of the job
+  logic [    PRB_W-1:0] gen_first_prb;
+  logic [JOB_SEQ_W-1:0] gen_seq;
+  logic [    PRB_W-1:0] gen_prb;
+  logic [    PRB_W-1:0] gen_prb_left;
+  logic [    PRB_W-1:0] gen_prb_span;  // prb_count - 1
+  logic [    SYM_W-1:0] gen_sym_left;
+  logic                 gen_first;
+  logic                 gen_entry;
+  logic                 gen_push;
+  logic                 gen_last;
+  logic                 job_take;
+  logic                 job_skip;
 
-  logic             take_ok;
+  logic                 take_ok;
 
   assign job_take = !gen_active && job.valid && take_ok;
   assign job_skip = job_take && (job.desc.pass == PASS_RESCORE);

@@ -18,6 +18,9 @@ package tgl_pkg;
   // INDEX WIDTHS
   localparam int PRB_W = 9;
   localparam int SLOT_W = $clog2(JOB_DEPTH);
+  // Jobs are counted in push order one bit wider than a slot, so a side that is a full table ahead
+  // of the oldest job never reads as the oldest.
+  localparam int JOB_SEQ_W = SLOT_W + 1;
   localparam int LAYER_W = 4;
   localparam int PORT_W = 5;
   localparam int K_W = 4;

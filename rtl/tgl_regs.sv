@@ -345,23 +345,24 @@ module tgl_regs
   // The oldest job is found by counting the jobs that left the table, the way each side counts the
   // jobs it has passed. A held m_llr is reported once the channel side has passed the oldest job and
   // no input side waits for it, because a priori beats that are not waited for are stopped only by the
-  // rescored output.
+  // rescored output. The wait and seq inputs leave ingress and egress from registers, one cycle
+  // late, so the oldest job's seq and rescore count are kept one cycle late as well. The code needs no
+  // register of its own, because the read data register samples it.
   localparam int OLDEST = JOB_CLIENTS - 1;
 
-  logic  [SLOT_W:0] oldest_seq;
-  logic  [SLOT_W:0] rescore_left;  // rescore jobs that left the table
-  logic             oldest_leaves;
-  logic             oldest_rescore;
-  logic             ch_open;
-  logic             re_open;
-  logic             apr_open;
-  wait_e            wait_next;
-  wait_e            wait_code;
+  logic  [JOB_SEQ_W-1:0] oldest_seq;
+  logic  [JOB_SEQ_W-1:0] rescore_left;  // rescore jobs that left the table
+  logic                  oldest_leaves;  // the oldest job left the table in the cycle before
+  logic                  oldest_rescore;
+  logic                  wait_clear;  // a reset in the cycle before
+  logic                  ch_open;
+  logic                  re_open;
+  logic                  apr_open;
+  wait_e                 wait_next;
+  wait_e                 wait_code;
 
-  assign oldest_leaves = job[OLDEST].valid && job[OLDEST].advance;
-  assign oldest_rescore = job[OLDEST].valid && (job[OLDEST].desc.pass == PASS_RESCORE);
-  assign ch_open = (evt.ch_seq == oldest_seq);
-  assign re_open = (evt.re_seq == oldest_seq);
+  assign ch_open  = (evt.ch_seq == oldest_seq);
+  assign re_open  = (evt.re_seq == oldest_seq);
   assign apr_open = oldest_rescore && (evt.apr_done == rescore_left);
 
   always_comb begin
@@ -372,15 +373,21 @@ module tgl_regs
     else wait_next = WAIT_NONE;
   end
 
+  assign wait_code = wait_clear ? WAIT_NONE : wait_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin
       oldest_seq <= '0;
       rescore_left <= '0;
-      wait_code <= WAIT_NONE;
+      oldest_leaves <= 1'b0;
+      oldest_rescore <= 1'b0;
+      wait_clear <= 1'b1;
     end else begin
+      oldest_leaves <= job[OLDEST].valid && job[OLDEST].advance;
+      oldest_rescore <= job[OLDEST].valid && (job[OLDEST].desc.pass == PASS_RESCORE);
+      wait_clear <= 1'b0;
       if (oldest_leaves) oldest_seq <= oldest_seq + 1'b1;
       if (oldest_leaves && oldest_rescore) rescore_left <= rescore_left + 1'b1;
-      wait_code <= wait_next;
     end
   end
 
