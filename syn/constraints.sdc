@@ -23,13 +23,6 @@ set design [current_design]
 catch {set design [get_name $design]}
 set final_reduction [expr {$design eq "tgl_lll_final"}]
 
-if {!$final_reduction} {
-  set_input_delay -clock clk -max $io_max_delay $data_inputs
-  set_input_delay -clock clk -min $io_min_delay $data_inputs
-  set_output_delay -clock clk -max $io_max_delay [all_outputs]
-  set_output_delay -clock clk -min $io_min_delay [all_outputs]
-}
-
 # FINAL SIZE REDUCTION
 # The final size reduction is laid out alone, but inside tgl_lll its ports are short wires. Its inputs
 # come from the engines' flops and its outputs feed the write-back multiplexers in front of them, so
@@ -52,6 +45,11 @@ if {$final_reduction} {
   set_input_delay -clock clk -min $io_min_delay [get_ports reset]
   set_output_delay -clock engine_clk -max 1075 [all_outputs]
   set_output_delay -clock engine_clk -min $io_min_delay [all_outputs]
+} else {
+  set_input_delay -clock clk -max $io_max_delay $data_inputs
+  set_input_delay -clock clk -min $io_min_delay $data_inputs
+  set_output_delay -clock clk -max $io_max_delay [all_outputs]
+  set_output_delay -clock clk -min $io_min_delay [all_outputs]
 }
 
 # RESET
