@@ -336,4 +336,11 @@ The second attempt ran in the release pass (``make pnr`` at 56e61b3). The bounda
 Paths across units
 ~~~~~~~~~~~~~~~~~~
 
-STATUS[6:4] is computed in the register unit from the wait and seq outputs of the three ingress sides and the held state of m_llr, which leave ingress and egress without a register. The path from the stream ports through ingress into the register unit's flop is timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds it whole. ``tgl_top`` holds no logic of its own beyond the AND of the datapath reset, so it has no row.
+STATUS[6:4] is computed in the register unit from the wait and seq outputs of the three ingress sides and the held state of m_llr. These leave ingress and egress from registers and so show the cycle before. The register unit keeps the oldest job's seq and rescore count one cycle late as well, and forms the code without a register in front of the read data register, so a read returns the code of the cycle before its AR handshake (STATUS in ``doc/interface.rst``). Every path into the code starts at a flop of ingress, egress or the register unit.
+
+Other paths still cross ingress or egress without a flop on their way into the register unit:
+
+* the ``advance`` of every job table client, which channel ingress and egress form from the s_ch and m_llr handshakes, and RE ingress from the table's valid and the room of the iterative pass
+* the ``re_out`` and ``job_done`` events of egress, from the m_llr handshake
+
+They are timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds them whole. ``tgl_top`` holds no logic of its own beyond the AND of the datapath reset, so it has no row.

@@ -144,6 +144,8 @@ STATUS
 
     The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A rescore job reads 5 as well while it still has a priori LLRs to take and ``m_llr`` holds a beat, unless it waits on ``s_apr``, because its a priori beats are then stopped only by the held output. The tail of an ``s_apr`` packet that ended late is dropped before the next job's beats, so a rescore job waits on ``s_apr`` (3) while the dropped beats are awaited. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
 
+    A read returns the wait code of the cycle before its AR handshake (the cycle in which ``ARVALID`` and ``ARREADY`` are both high), and the other fields as they stand in the handshake cycle. The code of a cycle follows from the state of the units and from ``TVALID`` and ``TREADY`` of the streams in that cycle, and it is 0 for a cycle in which ``rst_n`` is low or the datapath is in soft reset (phase 2). The wait states reach the register file from registers in ingress and egress, and the read data register samples the code without a further register, so those registers add no delay to a read.
+
 ERROR
     ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
 

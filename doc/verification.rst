@@ -650,7 +650,11 @@ b1b6418  M48 and M49     the iterative pass
 98683eb  M50 to M65      every candidate line of the STATUS wait code at 9e1ff3d
 =======  ==============  ==============================================================================
 
-One fault was rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d). The old and new texts of every other row are those of its draw.
+Four faults were rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d).
+
+When the wait and seq outputs of ingress and egress were given registers in 6172469, ``oldest_leaves`` and ``oldest_rescore`` of ``tgl_regs.sv`` became registers one cycle late, and ``llr_held`` of ``tgl_egress.sv`` a register. M50, M51 and M63 moved from the three assignments to the register updates that replaced them, each with its operator on the same expression. All sixteen rows M50 to M65 were killed at 6172469 (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=2``, 288 s on a shared machine), M50 by ``unit_regs``, M51 by ``iter_status_held`` and M63 by ``status_waits``.
+
+The old and new texts of every other row are those of its draw.
 
 Five rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run since. M37 gained ``top_full_hard_reset_sweep`` and M08 the two ``hard_reset_sweep_dense`` tests of the builds with reduction when those tests were written.
 
