@@ -340,7 +340,7 @@ PNR_RESET_OUTPUTS_lll_qstore :=
 
 # Channel ingress without its row buffers
 PNR_TOP_ingress_ch := tgl_ingress_ch
-PNR_PARAMS_ingress_ch := SEQ_W=10
+PNR_PARAMS_ingress_ch :=
 PNR_UTIL_ingress_ch := 40
 PNR_MACROS_ingress_ch :=
 PNR_RESET_OUTPUTS_ingress_ch := s_ch_tready matrix_in early_last late_last
@@ -354,7 +354,7 @@ PNR_RESET_OUTPUTS_ingress_ch_rows :=
 
 # RE ingress with its rescore handover and RE queue
 PNR_TOP_ingress_re := tgl_ingress_re
-PNR_PARAMS_ingress_re := SEQ_W=10 RE_CREDITS_P=64 FIFO_DEPTH=2 ITER_EN=1
+PNR_PARAMS_ingress_re := RE_CREDITS_P=64 FIFO_DEPTH=2 ITER_EN=1
 PNR_UTIL_ingress_re := 40
 PNR_MACROS_ingress_re :=
 PNR_RESET_OUTPUTS_ingress_re := s_re_tready re_in early_last late_last

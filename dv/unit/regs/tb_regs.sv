@@ -194,9 +194,9 @@ module tb_regs;
                            input logic llr_held, input logic [31:0] expected, input string what);
     @(negedge clk);
     evt.ch_waiting = ch_waiting;
-    evt.ch_seq = (SLOT_W + 1)'(ch_seq);
+    evt.ch_seq = JOB_SEQ_W'(ch_seq);
     evt.re_waiting = re_waiting;
-    evt.re_seq = (SLOT_W + 1)'(re_seq);
+    evt.re_seq = JOB_SEQ_W'(re_seq);
     evt.llr_held = llr_held;
     read_expect({"STATUS wait, ", what}, TGL_STATUS, TGL_STATUS_WAIT_MASK, expected << TGL_STATUS_WAIT_SHIFT);
   endtask
