@@ -101,7 +101,11 @@ module tgl_lll_engine
             final_start <= 1'b1;
           end
         end
-        ENGINE_FINAL: if (final_done && !final_start) state <= ENGINE_DRAIN;
+        ENGINE_FINAL: begin
+          if (final_done && !final_start) begin
+            state <= (!load_open && !qrot_busy) ? ENGINE_UNLOAD : ENGINE_DRAIN;
+          end
+        end
         ENGINE_DRAIN: if (!load_open && !qrot_busy) state <= ENGINE_UNLOAD;
         ENGINE_UNLOAD: begin
           if (unload_take && unload_last) begin

@@ -17,7 +17,7 @@ module tb_lll;
   localparam int PREP_LIMIT = 1024;  // last s_ch beat to READY
   // The QR array takes the first row on its 15-cycle row grid, up to 14 cycles after ingress offers
   // it. The inserted bounds beat holds the reduction output for a cycle.
-  localparam int PREP_BEFORE = 438;  // last s_ch beat to last QR beat: ingress 12, grid 14, QR 412
+  localparam int PREP_BEFORE = 442;  // last s_ch beat to last QR beat: ingress 12, grid 14, QR 416
   localparam int PREP_AFTER = 4;  // last reduced beat to READY: bounds beat 1, bounds register 1, write 2
   localparam int LLL_BUDGET = PREP_LIMIT - PREP_BEFORE - PREP_AFTER;
 
@@ -469,12 +469,12 @@ module tb_lll;
   endfunction
 
   function automatic int latency_without_slot(input events_t events);
-    return loop_cycles(events) + 4 * int'(events.levels) + 34;
+    return loop_cycles(events) + 4 * int'(events.levels) + 33;
   endfunction
 
   // A loop at cap C makes at most C swaps in at most n - 1 + 2C passes, with at most one wait a swap.
   function automatic int worst_latency(input int levels, input int cap);
-    return 6 * (levels - 1) + 26 * cap + 41;
+    return 6 * (levels - 1) + 26 * cap + 40;
   endfunction
 
   function automatic logic paced(input int c);
