@@ -146,16 +146,16 @@ channel ingress, last row beat to the first row     16          12
 offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         416
-reduction at the cap of 16, last QR beat to last    600         547 bound,
-reduced beat                                                    529 seen
+reduction at the cap of 16, last QR beat to last    600         546 bound,
+reduced beat                                                    527 seen
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
-total                                               1,024       1,025 bound
+total                                               1,024       1,024 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 529 cycles seen in the reduction (``make test``, test ``unit_lll``, at 9e1ff3d). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 270 cycles on average back to back (``make test``, test ``unit_lll``, at 9e1ff3d). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 547 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 527 cycles seen in the reduction (``make run-unit_lll`` at 8af7ac6). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 269 cycles on average back to back (``make run-unit_lll`` at 8af7ac6). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
 
-The registers that the layout of the QR array needs (see QR array) made the array 6 cycles longer, because the step from one boundary row to the next grew from 18 to 19 cycles and stage 7 now starts 133 cycles after its row instead of 127. We took 2 cycles back inside the array: a row now goes straight into the row registers, and the last diagonal is rounded on its way into the reciprocal unit rather than in a register of its own. The sum of the chain is therefore 1,025 cycles, one cycle above the requirement, and that cycle has to come from another step of the chain. We found no further cycle inside the array. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
+The registers that the layout of the QR array needs (see QR array) made the array 6 cycles longer, because the step from one boundary row to the next grew from 18 to 19 cycles and stage 7 now starts 133 cycles after its row instead of 127. We took 2 cycles back inside the array: a row now goes straight into the row registers, and the last diagonal is rounded on its way into the reciprocal unit rather than in a register of its own. That left the chain at 1,025 cycles, one above the requirement. We found no further cycle inside the array, so the reduction engine now starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The chain comes to 1,024 cycles. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
 
 ``top_full_prep_paced`` measures 963 cycles on cap-heavy channels at one matrix per 336 cycles, and ``top_full_prep_loaded`` 964 (``make run-top_full_prep_paced`` and ``make run-top_full_prep_loaded`` at 75c63b5). ``top_full_prep_paced`` measured 959 cycles at e98c449, before the change.
 
@@ -180,7 +180,7 @@ QROW 15, the last beat               rotation bank, LLR read    3
 BOUNDS and the other RCOL beats      nothing                    0
 ===================================  =========================  ==========
 
-The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 993 + 32 = 1,025 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 547 + 32 = 613 of its 672 cycles.
+The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 992 + 32 = 1,024 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 546 + 32 = 612 of its 672 cycles.
 
 Our sources send the beats of a context back to back. A load window can then put the stream in step with its bank only once, so such a context is held at most 9 cycles (1 on the transform beats, 1 on DIAG, 4 on the tree rows and 3 on the rows of Q, the last beat included), or 8 without reduction.
 
@@ -239,7 +239,7 @@ Reduction latency
 
 The latency of the reduction, from the last QR beat in to the last reduced beat out, follows from the events of the context's loop. With the QR beats arriving back to back and the output never held, a context of ``n`` real dimensions leaves after
 
-``2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 38 + a``
+``2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 37 + a``
 
 cycles, where the events cost:
 
@@ -261,13 +261,13 @@ n - 1  final size reduction group, with or without overflow            4
 a      wait for the engine's group slot                                0 to 3
 =====  ==============================================================  ========
 
-The other 38 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the drain, the 42 unload beats and the engine's output register.
+The other 37 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 42 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends. It waits in its drain state only while the rotation of its Q rows is still running, which the formula leaves out and which no context of ``unit_lll`` showed.
 
-A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 41`` cycles, which is 547 at ``n = 16`` and ``C = 16``.
+A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 40`` cycles, which is 546 at ``n = 16`` and ``C = 16``.
 
-At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 547 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
+At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 546 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 582 cycles that the other steps leave. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 529 cycles against the bound of 547 (``make run-unit_lll`` at b093cc1). We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 527 cycles against the bound of 546 (``make run-unit_lll`` at 8af7ac6). We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
