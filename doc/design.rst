@@ -400,3 +400,13 @@ Other paths still cross ingress or egress without a flop on their way into the r
 * the ``re_out`` and ``job_done`` events of egress, from the m_llr handshake
 
 They are timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds them whole. ``tgl_top`` holds no logic of its own beyond the AND of the datapath reset, so it has no row.
+
+The layouts of ingress, egress and the register unit passed on this RTL at 14c1620 (``make pnr-ingress``, ``make pnr-egress`` and ``make pnr-regs``, with the four ingress sides by their own rows). None of the worst paths that the layout check reports runs through the new registers. The worst setup path of ``tgl_ingress`` at WC (166 ps) runs from ``rst_n`` to ``job_ch.advance`` without a flop, and that of egress (311 ps) from ``ctl.drain_req`` to ``rescored.ready``. A timing query run by hand on the same routed designs, and not by a make target, gave these worst slacks on the new paths:
+
+=========================================  ========  =======  ========  =======
+Path                                       WC setup  WC hold  BC setup  BC hold
+=========================================  ========  =======  ========  =======
+ingress, into its 36 wait and seq flops    1,323 ps  77 ps    1,651 ps  38 ps
+egress, into the ``llr_held`` register     1,540 ps  103 ps   1,747 ps  50 ps
+register unit, from the ``evt`` inputs     753 ps    91 ps    1,360 ps  34 ps
+=========================================  ========  =======  ========  =======
