@@ -209,7 +209,7 @@ Word                             Driven by                     Registered at the
 ``live_second``
 ``negate``, ``dir_first``,       boundary direction registers  ``pre_negate`` and ``pre_dir`` after the stage
 ``dir_second``                                                 select in each internal unit
-``phase``, ``token_pipe``,      array logic                   registers after the table lookup or the stage
+``phase``, ``token_pipe``,       array logic                   registers after the table lookup or the stage
 ``params``                                                     select in each unit and in the boundary
 ===============================  ============================  =============================================
 
