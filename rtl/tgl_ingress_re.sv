@@ -528,6 +528,15 @@ module tgl_ingress_re
   end
 
   // WAIT STATUS
+  // The binder takes the next RE while the head waits for its admission slot. A head with no
+  // context or egress wait therefore reports s_re when the binder, still in the head's job, is
+  // ready for a beat that is not presented.
+  logic bind_starved;  // binder ready, no beat presented
+  logic head_job_bound;  // binder still in the head's job
+
+  assign bind_starved   = bind_valid && (bind_mode == BIND_NORMAL) && s_re_tready && !s_re_tvalid;
+  assign head_job_bound = bind_run.seq == head_entry.seq;
+
   always_comb begin
     waiting = WAIT_NONE;
     if (head_valid) begin
@@ -536,6 +545,8 @@ module tgl_ingress_re
         waiting = WAIT_CTX;
       end else if (!credit_ok) begin
         waiting = WAIT_EGRESS;
+      end else if (bind_starved && head_job_bound) begin
+        waiting = WAIT_S_RE;
       end
     end else if (bind_valid) begin
       job_seq = bind_run.seq;
