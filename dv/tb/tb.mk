@@ -66,7 +66,6 @@ TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short 
 # KNOWN FAILURES
 # A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
 # known issue of the README.
-KNOWN_FAILING += top_full_status_edges top_nolr_status_edges top_noiter_status_edges
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident latency_configs invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \
