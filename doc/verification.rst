@@ -298,7 +298,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds the three ``status_edges`` tests (see the faults above). ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Resets in a case
 ----------------
@@ -368,12 +368,13 @@ the same, held 600 cycles                           fails, 8 contexts above 1,02
                                                     1,492)
 ``llr_held`` of egress taken from a register        ``status_edges`` fails on the reads of the m_llr
                                                     wait one edge after a pulse, besides the two
-                                                    failures it has on the unchanged RTL
+                                                    failures of the s_re wait that the RTL at
+                                                    21c0ffa had
 ==================================================  ==================================================
 
 A reset of the QR array that outlasts rst_n by 4 or 40 cycles is therefore invisible at the ports in this test, because the first matrix waits for the array, and only a hold long enough to push a context past 1,024 cycles shows. The faults were one-line changes of ``qrd_rst_n`` in ``tgl_top.sv`` and of ``evt.llr_held`` in ``tgl_egress.sv``.
 
-``status_edges`` reads the wait code of the cycle before each read's AR handshake (``STATUS_WAIT_DELAY`` in ``dv/tb/tb_pkg.sv``), as a register loaded in every cycle would return it by the rule for a read and a write in one cycle (interface note, Concurrent requests). The interface note gives no delay for the wait code, and the RTL at 21c0ffa returns exactly that cycle's code in every read of the four waits, but one. In the cycle after s_re takes the last beat of an RE, with ``s_re_tready`` high and no beat presented, the code reads 0 where the note's rule for a job with input to take gives 2 (s_re). ``status_edges`` fails on it on all three builds and is in ``KNOWN_FAILING``. A stream with no beat presented and its ready low may read either its code or 0 in the test, because the block then takes no beat.
+``status_edges`` reads the wait code of the cycle before each read's AR handshake (``STATUS_WAIT_DELAY`` in ``dv/tb/tb_pkg.sv``), as a register loaded in every cycle would return it by the rule for a read and a write in one cycle (interface note, Concurrent requests). The interface note now gives that delay. The RTL at 21c0ffa returned that cycle's code in every read of the four waits but one: in the cycle after s_re took the last beat of an RE, with ``s_re_tready`` high and no beat presented, the code read 0 where the note's rule for a job with input to take gives 2 (s_re), while the assembled RE waited for its admission slot. RE ingress now reports the s_re wait in that cycle when the RE being bound belongs to the same job, and ``status_edges`` passes on all three builds (``make run-top_BUILD_status_edges`` at cc2e12a). A stream with no beat presented and its ready low may read either its code or 0 in the test, because the block then takes no beat.
 
 Measured figures
 ----------------
