@@ -509,11 +509,15 @@ PNR_UNITS += qrd
 # 3,200 pins, most of them words that reach every unit (the row words, the outputs of every unit and
 # the tokens), and these run in the channels and on M7 alone over the blocks, so the die is given more
 # room between the blocks than 40 % utilization leaves. A ring of 8 um around each block stays free
-# of cells, so that the nets that cross a block's edge keep its tracks.
+# of cells, so that the nets that cross a block's edge keep its tracks. The blocks are placed on a
+# grid by a script, with unit 0, the boundary cell and the own logic in the middle, since their words
+# reach every unit. At 30 % utilization the macro placer spread them over a die of 714 um, and the
+# reset and the unit outputs missed setup across it.
 PNR_TOP_qrd := tgl_qrd
 PNR_PARAMS_qrd :=
-PNR_UTIL_qrd := 30
+PNR_UTIL_qrd := 35
 PNR_HALO_qrd := 8 8
+PNR_PLACEMENT_qrd := syn/pnr/qrd_blocks.tcl
 PNR_MACROS_qrd :=
 PNR_BLOCKS_qrd := qrd_boundary qrd_unit $(addprefix qrd_unit,1 2 3 4 5 6 7 8 9 10 11) nr_recip
 PNR_RESET_OUTPUTS_qrd :=
