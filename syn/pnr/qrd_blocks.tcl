@@ -1,10 +1,12 @@
 # BLOCK PLACEMENT
 # The core is cut into a grid of four by four slots the size of an internal unit, with equal channels
-# between them and at the core edge. The four middle slots hold what reaches every unit: unit 0, whose
-# state feeds almost every other unit, the boundary cell with its direction and negate words, and two
-# slots left to the own logic (row input, tokens and output buffer), where the reciprocal also sits.
-# The other eleven units take the outer ring, ordered so that a unit sits at most three slots from the
-# units that feed it. The ring slot next to the own logic stays free for the ports.
+# between them and at the core edge. Unit 0, whose state feeds almost every other unit, and the
+# boundary cell, whose directions reach every unit, take two of the four middle slots. The other two
+# and the east slot beside the boundary cell are left to the own logic. Its output buffer settles
+# east of the middle, and its context port of 512 bits needs that slot to reach the edge, because a
+# channel between two units could not carry those nets beside the broadcast words. The other eleven
+# units take the rest of the ring, ordered so that a unit sits at most three slots from the units
+# that feed it.
 set block [ord::get_db_block]
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -40,10 +42,10 @@ proc block_size {name} {
 # GRID
 # Slot (column, row) from the lower left corner
 set slots [dict create \
-  8 {0 0} 2 {1 0} 1 {2 0} 11 {3 0} \
-  9 {0 1} 0 {1 1} boundary {2 1} 10 {3 1} \
-  3 {0 2} 7 {3 2} \
-  5 {0 3} 4 {2 3} 6 {3 3}]
+  11 {0 0} 1 {1 0} 2 {2 0} 8 {3 0} \
+  10 {0 1} 0 {1 1} boundary {2 1} \
+  7 {0 2} 9 {3 2} \
+  6 {0 3} 4 {1 3} 3 {2 3} 5 {3 3}]
 foreach key [concat [dict keys $slots] recip] {
   if {![dict exists $block_names $key]} {
     error "qrd_blocks.tcl: no block for $key"

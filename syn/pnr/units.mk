@@ -512,10 +512,11 @@ PNR_UNITS += qrd
 # of cells, so that the nets that cross a block's edge keep its tracks. The blocks are placed on a
 # grid by a script, with unit 0, the boundary cell and the own logic in the middle, since their words
 # reach every unit. At 30 % utilization the macro placer spread them over a die of 714 um, and the
-# reset and the unit outputs missed setup across it.
+# reset and the unit outputs missed setup across it. At 35 % the grid left channels of 45 um, and
+# global routing failed where the context port left through one of them.
 PNR_TOP_qrd := tgl_qrd
 PNR_PARAMS_qrd :=
-PNR_UTIL_qrd := 35
+PNR_UTIL_qrd := 32
 PNR_HALO_qrd := 8 8
 PNR_PLACEMENT_qrd := syn/pnr/qrd_blocks.tcl
 PNR_MACROS_qrd :=
