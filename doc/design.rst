@@ -331,7 +331,53 @@ All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time
 
 ``qrd`` (``make pnr-qrd`` at 90fe85d, with the boundary cell and the reciprocal laid out again as blocks up to M5 at the same commit) was synthesized with its 14 blocks as boxes to 32,378 cells, of which 8,309 are registers, and every box was matched to its row. At 30 % utilization the core is 510,164 um2, about 714 um square, for 153,618 um2 of cells and blocks. The clock tree repair left setup 168 ps short at WC by its estimate, at the ``unit_x`` pins of the units, which take the outputs of every other unit across the die. Global routing with the blocks under M7 was 1,475,731 tracks short in its first routes and 211 tracks short on 206 gcell edges after its 30 extra rounds. After the repair that follows it, the incremental routing left the die too crowded, all nets were routed anew, and the router stopped on its congestion limit after 1,481 s of the flow, so ``qrd`` has no figures. The router names the edge of the boundary cell (``u_boundary``), which 2,336 nets must cross over 1,943 tracks. The boundary cell is a macro 63 um square with 1,797 pins, and its direction and negate words reach every unit. The run also counted 2 % of the die over what detailed routing can fill, up to 154 % near (535.8, 308.9) um. Before a second attempt, the boundary cell should be given a larger die or a channel of its own, and the broadcast words a register stage or a placement of the units around their sources. Pins of the unit and boundary abstracts were reported without a timing arc, among them ``out_col[3]`` of units 0 to 2 and ``lag_second[0]`` of the boundary cell, so no path through these pins would be timed in the parent.
 
-The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and 40 hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These are its best figures. Closing it needs a register stage of the reset near each unit and either a register stage on the broadcast words or a placement of the units around their sources, which changes the RTL of ``tgl_qrd``.
+The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and 40 hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These were its best figures on the release RTL.
+
+The RTL of 75c63b5 registers ``rst_n`` once in every unit and in the boundary cell, and twice in the array logic (row side and output side). Each unit also registers the boundary's directions of the current cycle (``live_negate``, ``live_first`` and ``live_second``) as they arrive, and registers the x word of another unit before its row select. The blocks were laid out again two at a time on two cores each: gain_comp_addend and gain_comp_plain by ``make pnr-UNIT`` at e98c449, nr_recip by ``make pnr-nr_recip`` at ce5932a, and the boundary cell and the twelve internal units on the new RTL by ``make pnr-layout-UNIT`` at 8ca6be0. Every net was routed with no DRC violation, every proof was equal, and the boundary cell and the reciprocal left reset with their outputs known. All passed:
+
+================  ======  ===========  ========  =======  ========  =======  =======
+Row               Cells   Utilization  WC setup  WC hold  BC setup  BC hold  Proof
+================  ======  ===========  ========  =======  ========  =======  =======
+gain_comp_addend  1,322   44 %         220 ps    29 ps    1,082 ps  19 ps    355 s
+gain_comp_plain   815     44 %         267 ps    64 ps    1,115 ps  38 ps    108 s
+nr_recip          2,793   42 %         404 ps    38 ps    1,612 ps  23 ps    16 s
+qrd_boundary      12,868  23 %         256 ps    62 ps    690 ps    25 ps    314 s
+qrd_unit          18,123  43 %         319 ps    64 ps    1,439 ps  27 ps    12 s
+qrd_unit1         18,880  43 %         303 ps    60 ps    1,396 ps  26 ps    11 s
+qrd_unit2         20,126  44 %         281 ps    52 ps    1,417 ps  24 ps    12 s
+qrd_unit3         18,248  43 %         312 ps    54 ps    1,499 ps  27 ps    16 s
+qrd_unit4         19,388  44 %         273 ps    61 ps    1,528 ps  29 ps    23 s
+qrd_unit5         18,952  43 %         252 ps    59 ps    1,315 ps  27 ps    24 s
+qrd_unit6         18,387  43 %         272 ps    62 ps    1,523 ps  26 ps    13 s
+qrd_unit7         17,749  43 %         325 ps    59 ps    1,465 ps  27 ps    13 s
+qrd_unit8         17,150  43 %         350 ps    58 ps    1,435 ps  27 ps    12 s
+qrd_unit9         19,670  44 %         360 ps    55 ps    1,510 ps  23 ps    12 s
+qrd_unit10        18,143  43 %         307 ps    57 ps    1,477 ps  26 ps    12 s
+qrd_unit11        16,909  42 %         368 ps    59 ps    1,472 ps  27 ps    12 s
+================  ======  ===========  ========  =======  ========  =======  =======
+
+The flow of a row took 35 to 89 s. The worst slack at the block pins over the twelve units was 767 ps of setup and 132 ps of hold at WC and 57 ps of hold at BC. A unit's abstract is now 104 to 106 um square, with 3,139 inputs, of which only 890 to 2,585 have a timing arc in its WC model. Unit 0, for example, reads 448 of the 1,400 bits of ``row_x``, 112 of the 672 bits of ``unit_x`` and 60 of the 596 bits of ``token_pipe``. The others stay pins, and the parent routes and buffers them all.
+
+``qrd`` now places its blocks by ``syn/pnr/qrd_blocks.tcl`` on a grid of four by four slots the size of a unit, with equal channels between the slots and at the core edge. Unit 0 feeds ten units and the boundary cell, and the directions, row words and tokens reach every unit, so unit 0 and the boundary cell take two of the four middle slots. The own logic has the other two, with the reciprocal in the middle of the slot above the boundary cell. The other eleven units take the ring in an order that keeps every unit within three slots of the units that feed it. Both attempts on the new RTL were synthesized with the 14 boxes matched to their rows, to 29,276 cells of the own logic, of which 7,935 are registers:
+
+=========================  ============================  ============================
+Attempt                    ``make pnr-qrd`` at 8ca6be0   ``make pnr-qrd`` at 5e78a75
+=========================  ============================  ============================
+utilization, die           35 %, 648 um                  32 %, 677 um
+channels                   45 um                         51 um
+free ring slot             north, above the own logic    east, beside the boundary
+hold buffers before route  14,074                        12,655
+global routing             9,380 tracks over             154 tracks over
+repair after it            103,857 buffers               112,395 buffers
+after the repair           148 % at (483.4, 329.5) um    149 % at (310.1, 632.7) um
+flow                       550 s                         516 s
+=========================  ============================  ============================
+
+In both attempts global routing converged with every edge within its tracks, and the repair that follows it then buffered about 82,000 and 87,000 nets. It counted some 65,000 nets into or over the blocks whose edges were too slow for their pins. The incremental routing that followed stopped on the router's congestion limit, so ``qrd`` has no routed figures on the new RTL. In the first attempt the router named the channel between units 10 and 7, where the output buffer sat and the 512 nets of ``prep.data`` left for the east edge (3,419 nets over 3,941 tracks). The second attempt left that slot free, and its crowding moved to the north edge by units 4 and 3.
+
+Timing no longer limits the array. The layout of the second attempt after clock tree synthesis, timed by hand with placement parasitics (not by a make target), met setup by 126 ps and hold by 74 ps at WC, and setup by 613 ps and hold by 0.7 ps at BC. Its worst setup paths run from ``mat.valid`` to ``out_hdr`` and the row registers, and no reset or ``unit_x`` path is among them. The clock tree reaches the registers about 620 ps late at WC, while the ports have a minimum delay of 20 ps, so each input path was padded with hold buffers in series.
+
+Routing ``qrd`` needs fewer wires into the units or more room for them. The RTL can connect to each unit only the row words, x words and token taps that its schedule reads and tie the others in ``tgl_qrd``, which removes about half of the units' wired inputs. On the layout side, the die of 714 um at 30 % is the only one on which ``qrd`` has routed, and the repair after global routing adds the buffers that overflow it.
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~
