@@ -22,6 +22,7 @@ set io_min_delay 20.0
 set design [current_design]
 catch {set design [get_name $design]}
 set final_reduction [expr {$design eq "tgl_lll_final"}]
+set qr_array [expr {$design eq "tgl_qrd"}]
 
 # FINAL SIZE REDUCTION
 # The final size reduction is laid out alone, but inside tgl_lll its ports are short wires. Its inputs
@@ -45,6 +46,17 @@ if {$final_reduction} {
   set_input_delay -clock clk -min $io_min_delay [get_ports reset]
   set_output_delay -clock engine_clk -max 1075 [all_outputs]
   set_output_delay -clock engine_clk -min $io_min_delay [all_outputs]
+} elseif {$qr_array} {
+  # QR ARRAY
+  # The clock tree of the QR array reaches its registers about 620 ps late at the slow corner, and
+  # against the real clock the 20 ps minimum then took 12,000 to 14,000 hold buffers on the inputs.
+  # The flops of channel ingress and of the reduction that face its ports sit on the same tree, so
+  # the ports keep the 30 % shares on a virtual clock that the router gives the tree's latency.
+  create_clock -name array_clk -period $clk_period
+  set_input_delay -clock array_clk -max $io_max_delay $data_inputs
+  set_input_delay -clock array_clk -min $io_min_delay $data_inputs
+  set_output_delay -clock array_clk -max $io_max_delay [all_outputs]
+  set_output_delay -clock array_clk -min $io_min_delay [all_outputs]
 } else {
   set_input_delay -clock clk -max $io_max_delay $data_inputs
   set_input_delay -clock clk -min $io_min_delay $data_inputs
