@@ -517,7 +517,7 @@ PNR_UNITS += qrd
 # the repair after it buffered so many nets into the units that the routing of the rest failed.
 PNR_TOP_qrd := tgl_qrd
 PNR_PARAMS_qrd :=
-PNR_UTIL_qrd := 32
+PNR_UTIL_qrd := 30
 PNR_HALO_qrd := 8 8
 PNR_PLACEMENT_qrd := syn/pnr/qrd_blocks.tcl
 PNR_MACROS_qrd :=
