@@ -213,6 +213,24 @@ Word                             Driven by                     Registered at the
 ``params``                                                     select in each unit and in the boundary
 ===============================  ============================  =============================================
 
+``tgl_qrd`` wires each internal unit and the boundary only to the words that their schedule can select, and ties their other input pins to zero. The masks are computed at elaboration by constant functions in ``tgl_qrd`` from the schedule tables (``SLOT``, ``UNIT_SOURCE``, ``UNIT_TAP``, ``STAGE_START``, ``BOUNDARY_STAGE`` and ``BOUNDARY_SOURCE``), so a regenerated schedule keeps them right. A word is kept if a lookup at any phase from 0 to 14 can select it, whether or not that slot holds a cell, and the stage tags of a unit also count stage 0 because they are zero out of reset.
+
+=================================  ============================================  =============================
+Input                              Kept at an internal unit                      Kept at the boundary
+=================================  ============================================  =============================
+``row_x``                          columns of its stage-0 slots (2 to 4 of 25)   column 0
+``unit_x``                         sources of its slots (2 to 5 of 12)           units 0 to 6
+``token_pipe``                     its taps (12 to 15 of 149 positions)          the 8 stage starts
+``params``                         stages of its displacement cells (unit 7)     sigma of every stage
+``negate``, ``dir_first``,         stages of its slots, and only the bits that   not an input
+``dir_second``                     its pipeline positions take (never bit 0 of
+                                   ``dir_second``)
+``live_negate``, ``live_first``,   units with a cell one cycle behind its        not an input
+``live_second``                    boundary (units 0 to 6)
+=================================  ============================================  =============================
+
+An internal unit keeps 641 to 824 of its 3,137 data inputs, against 890 to 2,585 with a timing arc in its abstract, where synthesis could only drop a select bit that is constant in every slot. The unit and boundary modules are unchanged, so their layouts stay valid.
+
 The register after the unit select of the boundary makes each step from one boundary row to the next 19 cycles instead of 18. The two registers of an internal unit keep the cells of a column 19 cycles apart. With one register a column would be 18 cycles apart, a multiple of 3, so it would meet only a third of the 15 phases, and ``gen_sched.py`` finds no schedule for 12 units that way (13 would be needed). The row words take one register, so a stage-0 cell can still start one cycle after its boundary. The lag registers sit in the internal units and not in the boundary, so the directions of a cell one cycle behind its boundary take no extra cycle. The path into them runs from a boundary register through at most one adder of the boundary engine to a register of the unit.
 
 Two paths keep logic behind a crossing. Column 0 of the row registers feeds the head stage of the boundary directly for stage 0, which is its only load, so it can be placed beside the boundary. The last diagonal is rounded between the boundary's ``out_value`` and the reciprocal unit, whose first stage only normalizes.
@@ -432,6 +450,23 @@ In both attempts global routing converged with every edge within its tracks, and
 Timing no longer limits the array. The layout of the second attempt after clock tree synthesis, timed by hand with placement parasitics (not by a make target), met setup by 126 ps and hold by 74 ps at WC, and setup by 613 ps and hold by 0.7 ps at BC. Its worst setup paths run from ``mat.valid`` to ``out_hdr`` and the row registers, and no reset or ``unit_x`` path is among them. The clock tree reaches the registers about 620 ps late at WC, while the ports have a minimum delay of 20 ps, so each input path was padded with hold buffers in series.
 
 Routing ``qrd`` needs fewer wires into the units or more room for them. The RTL can connect to each unit only the row words, x words and token taps that its schedule reads and tie the others in ``tgl_qrd``, which removes about half of the units' wired inputs. On the layout side, the die of 714 um at 30 % is the only one on which ``qrd`` has routed, and the repair after global routing adds the buffers that overflow it.
+
+The third attempt (``make pnr-qrd PNR_CORES=4`` at 7fe05b1, with the blocks of the second) took the masked inputs (see QR array) and times the ports of ``tgl_qrd`` on a virtual clock that follows the array's clock tree, with the same 30 % and 20 ps delays. We chose 30 % utilization for the most room in the channels. Global routing converged, the repair after it inserted 33,415 buffers in 30,247 nets, and the incremental routing left one edge a track over. Detailed routing finished with no DRC violation, and the routed netlist was proved equal to its RTL with the 14 blocks compared at their pins.
+
+==============================  ===========================
+Figure                          ``make pnr-qrd`` at 7fe05b1
+==============================  ===========================
+cells, with the 14 blocks       146,311
+utilization                     32 %
+hold buffers at the clock tree  19,699
+WC setup, hold                  -6 ps, 62 ps
+BC setup, hold                  720 ps, -70 ps
+DRC violations                  0
+routed, proof                   yes, equal
+synthesis, flow, proof          16 s, 328 s, 11 s
+==============================  ===========================
+
+Both misses are the one path from ``rst_n`` to ``mat.ready``, which is ``rst_n`` AND the row accept, without a register. ``mat.ready`` is timed on the virtual clock, whose latency spans both corners (320 ps at WC setup, 756 ps at BC hold), while ``rst_n`` keeps its delays on the real clock. The hold check at BC then asks for 736 ps on the path, and the hold buffers in series that it took push it 6 ps past setup at WC. The other worst paths met, by 322 ps of setup at WC (``mat.valid`` to the row registers) and 29 ps of hold at BC (along ``token_pipe``). The path needs one clock for both ends, either ``mat.ready`` on the real clock or ``rst_n`` on the virtual one, and this was not tried.
 
 The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle. ``rst_n`` still reaches ``mat.ready`` through one gate. These RTL changes have not yet been through ``make pnr``.
 

@@ -514,7 +514,8 @@ PNR_UNITS += qrd
 # reach every unit. At 30 % utilization the macro placer spread them over a die of 714 um, and the
 # reset and the unit outputs missed setup across it. At 35 % the grid left channels of 45 um, and
 # global routing failed where the context port left through one of them. At 32 % it converged, and
-# the repair after it buffered so many nets into the units that the routing of the rest failed.
+# the repair after it buffered so many nets into the units that the routing of the rest failed. With
+# each unit wired only to the words its schedule reads, 30 % routed.
 PNR_TOP_qrd := tgl_qrd
 PNR_PARAMS_qrd :=
 PNR_UTIL_qrd := 30
