@@ -237,7 +237,7 @@ Two paths keep logic behind a crossing. Column 0 of the row registers feeds the 
 
 From the first row taken to the last context beat, the array takes 416 cycles when the last row updates the state (16 ports) and 407 when the last row is held, at one matrix every 240 cycles. ``unit_qrd`` and the unit checker require both figures exactly, and the 240-cycle interval (``make run-unit_qrd`` at 75c63b5).
 
-The reset registers of every part capture ``rst_n`` in the same cycle, so all parts leave reset together and their phases stay aligned after a reset of any length. If ``rst_n`` is high from cycle ``n`` on, the reset registers are high from cycle ``n + 1``, the phase is 0 in cycle ``n + 1``, and ``mat.ready`` is first high in cycle ``n + 15``, the first take phase. ``mat.ready`` is low in every cycle in which ``rst_n`` or a reset register is low, and ``tgl_qrd_check`` asserts this for every reset register of the array. The take does not wait for ``rst_n`` itself, which keeps the port out of the enables of the row registers. A row taken in the first cycle of a reset, while ``mat.ready`` is low at the port, is cleared by the reset registers in the next cycle. The beat register of ``prep`` is cleared at the end of the second reset cycle, so ``prep.valid`` is masked by the output-side reset register until then.
+The reset registers of every part capture ``rst_n`` in the same cycle, so all parts leave reset together and their phases stay aligned after a reset of any length. If ``rst_n`` is high from cycle ``n`` on, the reset registers are high from cycle ``n + 1``, the phase is 0 in cycle ``n + 1``, and ``mat.ready`` is first high in cycle ``n + 15``, the first take phase. ``mat.ready`` is low in every cycle in which a reset register is low, and ``tgl_qrd_check`` asserts this for every reset register of the array. Neither the ready nor the take looks at ``rst_n`` itself, so no path runs from the reset port to the ready port or to the enables of the row registers. In the first cycle of a reset the reset registers are still high, so a row can be taken then. It is cleared by the reset registers in the next cycle, and channel ingress, which sent it, is reset at the same edge. The beat register of ``prep`` is cleared at the end of the second reset cycle, so ``prep.valid`` is masked by the output-side reset register until then.
 
 Lattice reduction
 -----------------
@@ -468,7 +468,7 @@ synthesis, flow, proof          16 s, 328 s, 11 s
 
 Both misses are the one path from ``rst_n`` to ``mat.ready``, which is ``rst_n`` AND the row accept, without a register. ``mat.ready`` is timed on the virtual clock, whose latency spans both corners (320 ps at WC setup, 756 ps at BC hold), while ``rst_n`` keeps its delays on the real clock. The hold check at BC then asks for 736 ps on the path, and the hold buffers in series that it took push it 6 ps past setup at WC. The other worst paths met, by 322 ps of setup at WC (``mat.valid`` to the row registers) and 29 ps of hold at BC (along ``token_pipe``). The path needs one clock for both ends, either ``mat.ready`` on the real clock or ``rst_n`` on the virtual one, and this was not tried.
 
-The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle. ``rst_n`` still reaches ``mat.ready`` through one gate. These RTL changes have not yet been through ``make pnr``.
+The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle.
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~

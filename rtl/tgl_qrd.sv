@@ -51,10 +51,10 @@ module tgl_qrd
 
   // ROW ACCEPT
   // A row is taken only in the cycle before phase 0, and the last row of a matrix waits until the
-  // previous context has left the output buffer. mat.ready stays low while rst_n or the reset
-  // stage is low. The take itself does not wait for rst_n, to keep the reset out of the row
-  // register enables, because a row taken in the first reset cycle is cleared by the reset stage in
-  // the next one.
+  // previous context has left the output buffer. mat.ready follows the reset stage and not rst_n
+  // itself, so no path runs from the reset port to the ready port. A row taken in the first cycle of
+  // a reset, while the stage is still high, is cleared by the stage in the next cycle, and the
+  // sender is reset at the same edge.
   logic [ROW_W-1:0] row_count;
   logic out_busy;
   logic row_open;
@@ -63,7 +63,7 @@ module tgl_qrd
 
   assign row_open = row_rst_n && int'(phase) == ACCEPT_PHASE &&
       (int'(row_count) != LAST_ROW || !out_busy);
-  assign mat.ready = rst_n && row_open;
+  assign mat.ready = row_open;
   assign take = mat.valid && row_open;
 
   always_ff @(posedge clk) begin

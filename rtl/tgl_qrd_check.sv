@@ -96,8 +96,8 @@ module tgl_qrd_check
   end
 
   // RESET
-  // No row is taken until rst_n and every reset stage behind it are high.
-  assert property (@(posedge clk) mat_ready |-> rst_n && (&stage_rst_n))
+  // No row is taken while a reset stage is low.
+  assert property (@(posedge clk) mat_ready |-> (&stage_rst_n))
   else $error("row ready while the array is in reset");
 
   // MATRIX INPUT
