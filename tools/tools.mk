@@ -56,6 +56,13 @@ SYNTH_STAGES ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
   -libs "$(6)" -blackboxes "$(10)" -box_names $(or $(11),modules) -dont_use "$(7)" -threads $(SYNTH_THREADS) \
   -stages $(SYNTH_STAGES) -out $(8)
+# $(call synth_ports,TOP,FILELIST,OUT): the ports of TOP as JSON, in the layout of Yosys's JSON
+synth_ports = $(SYNTH) ports --top $(1) -f $(2) -o $(3)
+# $(call synth_port_times,TOP,NETLIST,LIBS,SDC,INSTANCE,INPUTS,OUTPUTS,OUT): the worst setup slack at the pins of
+# each input and output group of INSTANCE in the synthesized NETLIST, one group a line of OUT
+SYNTH_PORT_TIMES_SCRIPT := tools/port_times.tcl
+synth_port_times = $(SYNTH) $(SYNTH_PORT_TIMES_SCRIPT) -top $(1) -netlist $(2) -libs "$(3)" -sdc $(4) -instance $(5) \
+  -inputs "$(6)" -outputs "$(7)" -out $(8)
 SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
