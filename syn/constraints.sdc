@@ -35,23 +35,24 @@ if {!$final_reduction} {
 # come from the engines' flops and its outputs feed the write-back multiplexers in front of them, so
 # its ports take the delays of that logic instead of the 30 % shares. They are timed on a virtual
 # clock that the router gives the latency of the unit's clock tree, because the engines' flops sit on
-# the same tree. The figures are read off the layout estimate of a synthesis of tgl_lll with the unit
-# kept as a module. An input group takes the latest time at which the engines deliver it, rounded up
-# to 5 ps. Every output takes 1075 ps, the path through the write-back multiplexer from group_we to
-# the R flops of an engine (919 ps) with its setup and margins (156 ps). The reset keeps the 30 %
-# share. A path from an input to a register then has at least 1882 ps of the period inside the unit,
-# a path from a register to an output 1637 ps, and the path from zsum to group_we, which crosses the
-# unit, 1362 ps.
+# the same tree. The figures come from make lll-final-budgets, which synthesizes tgl_lll with the unit
+# as a box timed at its pins. An input group takes the latest arrival at its pins, and an output group
+# the time from its pins to the engines' flops with their setup and the synthesis margin of 5 % of the
+# period, each rounded up to 5 ps. The reset keeps the 30 % share. The longest output figure is that
+# of group_j, whose row and column compares select every word of the write-back multiplexers.
 if {$final_reduction} {
   create_clock -name engine_clk -period $clk_period
-  foreach {group delay} {start 330 n 830 zsum 275 r 430 t 445 tinv 325 recip 300} {
+  foreach {group delay} {start 105 n 330 zsum 170 r 245 t 190 tinv 190 recip 145} {
     set_input_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
     set_input_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
   }
   set_input_delay -clock clk -max $io_max_delay [get_ports reset]
   set_input_delay -clock clk -min $io_min_delay [get_ports reset]
-  set_output_delay -clock engine_clk -max 1075 [all_outputs]
-  set_output_delay -clock engine_clk -min $io_min_delay [all_outputs]
+  foreach {group delay} {done 445 overflow 250 degenerate 250 group_we 1020 group_j 1365 group_r 325 group_t 280
+      group_tinv_row 325} {
+    set_output_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
+    set_output_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
+  }
 }
 
 # RESET

@@ -267,4 +267,42 @@ pnr-reset-%:
 	@grep -h '^reset bench:' $(PNR_RESET_DIR)/$*/reset/sim.log | sed 's/^/pnr-reset $*: /'
 	@mv $(RESULTS_DIR)/pnr_reset_$*.fail $(RESULTS_DIR)/pnr_reset_$*.pass
 
+# FINAL SIZE REDUCTION BUDGETS
+# tgl_lll is synthesized with the final size reduction as a box that is timed at its own pins, with no
+# setup or output delay of its own and the load of a port buffer (BUFx2) on each input. The latest
+# arrival at each input group and the time that each output group needs after its pins, with the
+# capturing setup and the synthesis margin, must then fit the port delays that syn/constraints.sdc
+# gives the unit.
+LLL_BUDGET_DIR := $(BUILD_DIR)/lll_budgets
+LLL_FINAL_TOP := tgl_lll_final
+LLL_FINAL_INSTANCE := u_final
+LLL_FINAL_INPUTS := start n zsum r t tinv recip
+LLL_FINAL_OUTPUTS := done overflow degenerate group_we group_j group_r group_t group_tinv_row
+LLL_FINAL_PIN_LOAD := 0.5065
+LLL_PERIOD = $(shell sed -n 's/^set clk_period \([0-9.]*\)$$/\1/p' $(SDC))
+
+.PHONY: lll-final-budgets
+lll-final-budgets: SYNTH_THREADS = $(PNR_CORES)
+lll-final-budgets:
+	@rm -rf $(LLL_BUDGET_DIR) && mkdir -p $(LLL_BUDGET_DIR)/synth $(RESULTS_DIR)
+	@rm -f $(RESULTS_DIR)/lll_final_budgets.pass && touch $(RESULTS_DIR)/lll_final_budgets.fail
+	@[ -n "$(LLL_PERIOD)" ] || { echo "lll-final-budgets: no clk_period in $(SDC)"; exit 1; }
+	@$(call synth_ports,$(LLL_FINAL_TOP),$(RTL_LIST),$(LLL_BUDGET_DIR)/ports.json) > $(LLL_BUDGET_DIR)/ports.log 2>&1 \
+	  || { echo "lll-final-budgets: no port list, see $(LLL_BUDGET_DIR)/ports.log"; exit 1; }
+	@python3 syn/pnr/box_model.py --ports $(LLL_BUDGET_DIR)/ports.json --module $(LLL_FINAL_TOP) --clock $(PNR_CLOCK) \
+	  --capacitance $(LLL_FINAL_PIN_LOAD) --out $(LLL_BUDGET_DIR)/$(LLL_FINAL_TOP).lib
+	@echo "lll-final-budgets: tgl_lll with $(LLL_FINAL_TOP) as a box"
+	@$(call synth_run,$(LLL_BUDGET_DIR)/synth/record.json,tgl_lll,,$(RTL_LIST),$(SDC),$(SLOW_LIBS) \
+	  $(LLL_BUDGET_DIR)/$(LLL_FINAL_TOP).lib,$(DONT_USE_CELLS),$(LLL_BUDGET_DIR)/synth,$(SYNTH_MARGIN),$(LLL_FINAL_TOP)) \
+	  > $(LLL_BUDGET_DIR)/synth/synth.log 2>&1 || true
+	@grep -Eq '$(SYNTH_PASS)' $(LLL_BUDGET_DIR)/synth/record.json 2>/dev/null && test -s $(LLL_BUDGET_DIR)/synth/tgl_lll.v \
+	  || { echo "lll-final-budgets: synthesis failed, see $(LLL_BUDGET_DIR)/synth/synth.log"; exit 1; }
+	@$(call synth_port_times,tgl_lll,$(LLL_BUDGET_DIR)/synth/tgl_lll.v,$(SLOW_LIBS) $(LLL_BUDGET_DIR)/$(LLL_FINAL_TOP).lib,$(SDC),\
+	  $(LLL_FINAL_INSTANCE),$(LLL_FINAL_INPUTS),$(LLL_FINAL_OUTPUTS),$(LLL_BUDGET_DIR)/times.txt) > $(LLL_BUDGET_DIR)/times.log 2>&1 \
+	  && test -f $(LLL_BUDGET_DIR)/times.txt || { echo "lll-final-budgets: no pin times, see $(LLL_BUDGET_DIR)/times.log"; exit 1; }
+	@python3 syn/pnr/final_budgets.py --sdc $(SDC) --design $(LLL_FINAL_TOP) --ports $(LLL_BUDGET_DIR)/ports.json \
+	  --clock $(PNR_CLOCK) --period $(LLL_PERIOD) --margin $(SYNTH_MARGIN) --times $(LLL_BUDGET_DIR)/times.txt \
+	  --inputs "$(LLL_FINAL_INPUTS)" --outputs "$(LLL_FINAL_OUTPUTS)" | tee $(LLL_BUDGET_DIR)/budgets.txt
+	@mv $(RESULTS_DIR)/lll_final_budgets.fail $(RESULTS_DIR)/lll_final_budgets.pass
+
 .DEFAULT_GOAL := $(pnr_default_goal)

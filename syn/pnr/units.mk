@@ -415,9 +415,9 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # the Givens rotation, both take the engine's active-high reset, which the reset bench asserts. Their
 # matrix ports set the die rather than their cells. The loop has about 11,000 ports, which need a
 # perimeter about 1.45 times that of a die at 40 % utilization, so its utilization is lowered by the
-# square of that ratio. The final reduction has about 23,500 ports, which take two layers on every
-# edge at every track (PNR_PIN_LAYERS_H, PNR_PIN_LAYERS_V and PNR_PIN_TRACKS), so its die keeps the
-# usual utilization.
+# square of that ratio. The final reduction has about 23,500 ports. As a block it keeps M4 and M5,
+# where its pins take every track of every edge (PNR_PIN_TRACKS), and that perimeter needs about 20 %
+# utilization.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
@@ -437,13 +437,11 @@ PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_t
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-PNR_UTIL_lll_final := 40
+PNR_UTIL_lll_final := 20
 PNR_MACROS_lll_final :=
 PNR_RESET_PORTS_lll_final := reset=1
 PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
 PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
-PNR_PIN_LAYERS_H_lll_final := M4 M6
-PNR_PIN_LAYERS_V_lll_final := M5 M7
 PNR_PIN_TRACKS_lll_final := 1
 # Hold repair before routing left one output 1.45 ps short at BC even with a 20 ps margin, so timing
 # is repaired again on the extracted routes, with a margin of 5 ps.
@@ -465,8 +463,7 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 # HIERARCHICAL UNITS
 # The own logic of the reduction engine is laid out with its children as blocks (PNR_BLOCKS_unit),
 # since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
-# the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed. The dispatch of the reduction has no row yet,
-# because as a block the final size reduction would lose the layers above M5 that its pins take.
+# the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed.
 PNR_UNITS += lll_engine
 
 # Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
@@ -481,6 +478,22 @@ PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_RESET_OUTPUTS_lll_engine :=
+
+# The dispatch of the reduction holds both engines and the final size reduction as blocks, so the port
+# delays that the final size reduction assumes are timed against the engines in one layout.
+PNR_UNITS += lll
+
+# Reduction dispatch, engine turns and output register. The blocks sit side by side (PNR_PLACEMENT_unit),
+# so the core must be wider than two engines and the final size reduction together, and a ring of
+# 10 um around each block stays free of cells for the nets that reach the pins on its edges.
+PNR_TOP_lll := tgl_lll
+PNR_PARAMS_lll :=
+PNR_UTIL_lll := 30
+PNR_HALO_lll := 10 10
+PNR_MACROS_lll :=
+PNR_BLOCKS_lll := lll_engine lll_final
+PNR_PLACEMENT_lll := syn/pnr/lll_blocks.tcl
+PNR_RESET_OUTPUTS_lll :=
 
 # The gain compensations of the QR array are laid out as blocks of its internal units, one row per
 # parameter set. Every parameter that the units set is listed, so that each box of a unit matches its
