@@ -307,9 +307,41 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. Its pins sit on two layers of each edge at every track, so its die is sized at 40 % utilization like those of the other units. Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree (``syn/constraints.sdc`` gives the figures and their source). Its timing is repaired once more on the extracted routes, because the repair before routing left one output 1.45 ps short of hold at BC. It passed ``make pnr-lll_final`` at commit 2252e01, whose RTL of the unit is that of b8806fd, with a proof of 434 s, and in ``make pnr`` at 059bec7 with the same figures, its outputs known after the engine's reset and a proof of 1,949 s on a loaded machine. Its worst setup path at WC ends at the write enable of the group (group_we).
+The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-The port delays come from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module, and not from a make target. The budgets that they assume across ``tgl_lll`` are checked by no layout, because the dispatch of ``tgl_lll`` has no row. A later estimate of the engine alone gives 1,084 ps for the path from ``group_j``, which the WC setup slack at ``group_j`` in the layout of 2252e01 (1,123 ps) covers.
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The figures of ``make lll-final-budgets`` at 6da3448, which ``syn/constraints.sdc`` now uses, are:
+
+==============  ======  ==============  ===========  ===========
+Group           Kind    Timed pins      Needed (ps)  Before (ps)
+==============  ======  ==============  ===========  ===========
+start           input   2 of 2          105          330
+n               input   8 of 10         330          830
+zsum            input   6 of 14         170          275
+r               input   8,192 of 8,192  245          430
+t               input   4,096 of 4,096  190          445
+tinv            input   4,096 of 4,096  190          325
+recip           input   768 of 768      145          300
+done            output  2 of 2          445          1,075
+overflow        output  2 of 2          250          1,075
+degenerate      output  2 of 2          250          1,075
+group_we        output  2 of 2          1,020        1,075
+group_j         output  4 of 4          1,365        1,075
+group_r         output  1,936 of 4,096  325          1,075
+group_t         output  1,920 of 2,048  280          1,075
+group_tinv_row  output  128 of 128      325          1,075
+==============  ======  ==============  ===========  ===========
+
+The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
+
+As an M5 block, lll_final passed ``make pnr-lll_final`` at 6da3448 under these figures:
+
+* Synthesis gave 171,246 cells, and the layout 267,134 cells on a die 344.8 um square (26.5 % after layout).
+* Setup and hold slack were 181 ps and 50 ps at WC, and 847 ps and 27 ps at BC. The worst setup path at WC runs inside the unit, from the slot counter to the zero flag of the first stage.
+* Global routing started 189,499 tracks over, mostly at the pins along the die edge, and left 1,606 tracks over after 18 extra rounds, on gcell edges that all had free tracks. Detailed routing ended with no DRC violation and every net routed.
+* The routed netlist was proved equal to the RTL in 200 s, and the outputs were known after the engine's reset.
+* The flow took 890 s, and writing the abstract about 6 minutes more. The abstract has 11,769 signal pins on M4 and 11,697 on M5, with its power pins on M5.
+
+Its timing is repaired once more on the extracted routes, because in the layout at 40 % the repair before routing left one output 1.45 ps short of hold at BC.
 
 Reduction engine
 ~~~~~~~~~~~~~~~~
@@ -321,6 +353,13 @@ lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`
 The release pass (``make pnr`` at 56e61b3) repeated the second attempt's floorplan under the 30 % shares. The engine was again synthesized to 44,053 cells, the clock tree repair left the unload path to ``out_data`` 988 ps short of setup at WC, and global routing stopped with 89,179 tracks short on 74,198 gcell edges after its 30 extra rounds, after 1,521 s of the flow. These are its best figures.
 
 The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
+
+Reduction dispatch
+~~~~~~~~~~~~~~~~~~
+
+The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the output register, and is laid out with both engines (lll_engine) and the final size reduction (lll_final) as blocks. The paths between an engine and the final size reduction then run through one layout and are timed through the blocks' models at both corners, so the port delays of the final size reduction are checked against the engines' own logic and the routes between them. The engines are M6 blocks and the final size reduction an M5 block, and the dispatch uses every layer up to M7.
+
+``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 %. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
 
 QR array
 ~~~~~~~~
