@@ -417,7 +417,7 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # perimeter about 1.45 times that of a die at 40 % utilization, so its utilization is lowered by the
 # square of that ratio. The final reduction has about 23,500 ports. As a block it keeps M4 and M5,
 # where its pins take every track of every edge (PNR_PIN_TRACKS), and that perimeter needs about 20 %
-# utilization. Its pins face the engines of the dispatch (PNR_PINS_unit).
+# utilization.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
@@ -443,7 +443,6 @@ PNR_RESET_PORTS_lll_final := reset=1
 PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
 PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
 PNR_PIN_TRACKS_lll_final := 1
-PNR_PINS_lll_final := syn/pnr/lll_final_pins.tcl
 # Hold repair before routing left one output 1.45 ps short at BC even with a 20 ps margin, so timing
 # is repaired again on the extracted routes, with a margin of 5 ps.
 PNR_HOLD_MARGIN_lll_final := 20
