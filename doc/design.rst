@@ -307,7 +307,7 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The group outputs, which both engines read, take the middle of the north and south edges. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
 Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The figures of ``make lll-final-budgets`` at 6da3448, which ``syn/constraints.sdc`` now uses, are:
 
@@ -341,6 +341,8 @@ As an M5 block, lll_final passed ``make pnr-lll_final`` at 6da3448 under these f
 * The routed netlist was proved equal to the RTL in 200 s, and the outputs were known after the engine's reset.
 * The flow took 890 s, and writing the abstract about 6 minutes more. The abstract has 11,769 signal pins on M4 and 11,697 on M5, with its power pins on M5.
 
+We also tried to plan the pins for the dispatch, where the engines sit west and east of the unit (``make pnr-lll_final`` at 6bc80b3). Of the 8,593 inputs and flags of each engine, 6,000 took the engine's edge in bus order and the rest the nearest quarter of the north and south edges, and the group outputs, which both engines read, took the middle of the north and south edges. The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic. Global routing began 1,987,855 tracks over and was still 1,781,227 tracks over after 7 of its 30 extra rounds, so the run was stopped and the pins are left to the pin placer again.
+
 Its timing is repaired once more on the extracted routes, because in the layout at 40 % the repair before routing left one output 1.45 ps short of hold at BC.
 
 Reduction engine
@@ -359,7 +361,11 @@ Reduction dispatch
 
 The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the output register, and is laid out with both engines (lll_engine) and the final size reduction (lll_final) as blocks. The paths between an engine and the final size reduction then run through one layout and are timed through the blocks' models at both corners, so the port delays of the final size reduction are checked against the engines' own logic and the routes between them. The engines are M6 blocks and the final size reduction an M5 block, and the dispatch uses every layer up to M7.
 
-``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 %. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
+``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 % for an engine about 720 um square, our estimate from the engine's release floorplan. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
+
+The row has not been laid out, because the engine does not route yet (Reduction engine). We took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
+
+The engine's own layout also gives these ports the 30 % shares, while the final size reduction assumes the figures above (for example the R words at the pins 245 ps after the clock edge). The R, T and T^-1 flops are spread over the engine's die, so the engine should be laid out under output delays that match these figures, or the dispatch layout will show the difference as negative slack at the block pins.
 
 QR array
 ~~~~~~~~

@@ -32,11 +32,12 @@ set final [lindex $final 0]
 set engines [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $engines]
 
 # ENGINE PINS TOWARD THE FINAL SIZE REDUCTION
-# Counted by the edge of the engine's abstract that each pin is nearest to, in R0.
+# Counted by the edge of the engine's abstract that each pin is nearest to, in R0. Nets that also reach
+# a port, such as the clock, are left out.
 set final_nets [dict create]
 foreach iterm [$final getITerms] {
   set net [$iterm getNet]
-  if {$net ne "NULL" && [$net getSigType] ni {POWER GROUND}} {
+  if {$net ne "NULL" && [$net getSigType] ni {POWER GROUND} && [llength [$net getBTerms]] == 0} {
     dict set final_nets [$net getName] 1
   }
 }
