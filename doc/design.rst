@@ -307,39 +307,41 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The group outputs, which both engines read, take the middle of the north and south edges. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The figures of ``make lll-final-budgets`` at 6da3448, which ``syn/constraints.sdc`` now uses, are:
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register (b093cc1) moves the synthesis of the engine logic, and with it some of these times by up to 95 ps, so ``syn/constraints.sdc`` takes the larger need of the two. The table gives the needs of ``make lll-final-budgets`` at 6da3448 and on the RTL of b093cc1 (the same target on a copy of the tree with that RTL), the figure of ``syn/constraints.sdc`` at 32d28f9 and the figure before, all in ps:
 
-==============  ======  ==============  ===========  ===========
-Group           Kind    Timed pins      Needed (ps)  Before (ps)
-==============  ======  ==============  ===========  ===========
-start           input   2 of 2          105          330
-n               input   8 of 10         330          830
-zsum            input   6 of 14         170          275
-r               input   8,192 of 8,192  245          430
-t               input   4,096 of 4,096  190          445
-tinv            input   4,096 of 4,096  190          325
-recip           input   768 of 768      145          300
-done            output  2 of 2          445          1,075
-overflow        output  2 of 2          250          1,075
-degenerate      output  2 of 2          250          1,075
-group_we        output  2 of 2          1,020        1,075
-group_j         output  4 of 4          1,365        1,075
-group_r         output  1,936 of 4,096  325          1,075
-group_t         output  1,920 of 2,048  280          1,075
-group_tinv_row  output  128 of 128      325          1,075
-==============  ======  ==============  ===========  ===========
+==============  ======  ==============  ========  ========  ======  ======
+Group           Kind    Timed pins      6da3448   b093cc1   Figure  Before
+==============  ======  ==============  ========  ========  ======  ======
+start           input   2 of 2          105       105       105     330
+n               input   8 of 10         330       250       330     830
+zsum            input   6 of 14         170       165       170     275
+r               input   8,192 of 8,192  245       240       245     430
+t               input   4,096 of 4,096  190       190       190     445
+tinv            input   4,096 of 4,096  190       190       190     325
+recip           input   768 of 768      145       145       145     300
+done            output  2 of 2          445       445       445     1,075
+overflow        output  2 of 2          250       240       250     1,075
+degenerate      output  2 of 2          250       240       250     1,075
+group_we        output  2 of 2          1,020     1,115     1,115   1,075
+group_j         output  4 of 4          1,365     1,200     1,365   1,075
+group_r         output  1,936 of 4,096  325       345       345     1,075
+group_t         output  1,920 of 2,048  280       340       340     1,075
+group_tinv_row  output  128 of 128      325       340       340     1,075
+==============  ======  ==============  ========  ========  ======  ======
 
-The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
+The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
-As an M5 block, lll_final passed ``make pnr-lll_final`` at 6da3448 under these figures:
+As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
 
-* Synthesis gave 171,246 cells, and the layout 267,134 cells on a die 344.8 um square (26.5 % after layout).
-* Setup and hold slack were 181 ps and 50 ps at WC, and 847 ps and 27 ps at BC. The worst setup path at WC runs inside the unit, from the slot counter to the zero flag of the first stage.
-* Global routing started 189,499 tracks over, mostly at the pins along the die edge, and left 1,606 tracks over after 18 extra rounds, on gcell edges that all had free tracks. Detailed routing ended with no DRC violation and every net routed.
-* The routed netlist was proved equal to the RTL in 200 s, and the outputs were known after the engine's reset.
-* The flow took 890 s, and writing the abstract about 6 minutes more. The abstract has 11,769 signal pins on M4 and 11,697 on M5, with its power pins on M5.
+* Synthesis gave 171,238 cells, and the layout 273,468 cells on a die 344.8 um square (27.2 % after layout).
+* Setup and hold slack were 103 ps and 43 ps at WC, and 725 ps and 7 ps at BC. The worst setup path at WC runs from the R words of engine 1 (``r``) to the registers of the fourth stage.
+* Global routing started 276,077 tracks over, with its tightest area at the pins of the south edge, and left 4,576 tracks over after its extra rounds, on gcell edges that all had free tracks. Detailed routing ended with no DRC violation and every net routed.
+* The routed netlist was proved equal to the RTL in 220 s, and the outputs were known after the engine's reset.
+* The flow took 858 s, and writing the abstract about 6 minutes more. The abstract has 11,727 signal pins on M4 and 11,739 on M5, with its power pins on M5.
+
+The same row under the output figures of 6da3448 (``make pnr-lll_final`` at 6da3448) also passed, with 181 ps and 50 ps of setup and hold slack at WC and 847 ps and 27 ps at BC.
 
 We also tried to plan the pins for the dispatch, where the engines sit west and east of the unit (``make pnr-lll_final`` at 6bc80b3). Of the 8,593 inputs and flags of each engine, 6,000 took the engine's edge in bus order and the rest the nearest quarter of the north and south edges, and the group outputs, which both engines read, took the middle of the north and south edges. The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic. Global routing began 1,987,855 tracks over and was still 1,781,227 tracks over after 7 of its 30 extra rounds, so the run was stopped and the pins are left to the pin placer again.
 
