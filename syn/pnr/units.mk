@@ -484,8 +484,9 @@ PNR_RESET_OUTPUTS_lll_engine :=
 PNR_UNITS += lll
 
 # Reduction dispatch, engine turns and output register. The blocks sit side by side (PNR_PLACEMENT_unit),
-# so the core must be wider than two engines and the final size reduction together, and a ring of
-# 10 um around each block stays free of cells for the nets that reach the pins on its edges.
+# so the core must be wider than two engines and the final size reduction together, which 30 %
+# utilization gives for engines about 720 um square. A ring of 10 um around each block stays free of
+# cells for the nets that reach the pins on its edges.
 PNR_TOP_lll := tgl_lll
 PNR_PARAMS_lll :=
 PNR_UTIL_lll := 30
