@@ -361,9 +361,45 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. Its pins sit on two layers of each edge at every track, so its die is sized at 40 % utilization like those of the other units. Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree (``syn/constraints.sdc`` gives the figures and their source). Its timing is repaired once more on the extracted routes, because the repair before routing left one output 1.45 ps short of hold at BC. It passed ``make pnr-lll_final`` at commit 2252e01, whose RTL of the unit is that of b8806fd, with a proof of 434 s, and in ``make pnr`` at 059bec7 with the same figures, its outputs known after the engine's reset and a proof of 1,949 s on a loaded machine. Its worst setup path at WC ends at the write enable of the group (group_we).
+The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-The port delays come from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module, and not from a make target. The budgets that they assume across ``tgl_lll`` are checked by no layout, because the dispatch of ``tgl_lll`` has no row. A later estimate of the engine alone gives 1,084 ps for the path from ``group_j``, which the WC setup slack at ``group_j`` in the layout of 2252e01 (1,123 ps) covers.
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register (b093cc1) moves the synthesis of the engine logic, and with it some of these times by up to 95 ps, so ``syn/constraints.sdc`` takes the larger need of the two. The table gives the needs of ``make lll-final-budgets`` at 6da3448 and on the RTL of b093cc1 (the same target on a copy of the tree with that RTL), the figure of ``syn/constraints.sdc`` at 32d28f9 and the figure before, all in ps:
+
+==============  ======  ==============  ========  ========  ======  ======
+Group           Kind    Timed pins      6da3448   b093cc1   Figure  Before
+==============  ======  ==============  ========  ========  ======  ======
+start           input   2 of 2          105       105       105     330
+n               input   8 of 10         330       250       330     830
+zsum            input   6 of 14         170       165       170     275
+r               input   8,192 of 8,192  245       240       245     430
+t               input   4,096 of 4,096  190       190       190     445
+tinv            input   4,096 of 4,096  190       190       190     325
+recip           input   768 of 768      145       145       145     300
+done            output  2 of 2          445       445       445     1,075
+overflow        output  2 of 2          250       240       250     1,075
+degenerate      output  2 of 2          250       240       250     1,075
+group_we        output  2 of 2          1,020     1,115     1,115   1,075
+group_j         output  4 of 4          1,365     1,200     1,365   1,075
+group_r         output  1,936 of 4,096  325       345       345     1,075
+group_t         output  1,920 of 2,048  280       340       340     1,075
+group_tinv_row  output  128 of 128      325       340       340     1,075
+==============  ======  ==============  ========  ========  ======  ======
+
+The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
+
+As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
+
+* Synthesis gave 171,238 cells, and the layout 273,468 cells on a die 344.8 um square (27.2 % after layout).
+* Setup and hold slack were 103 ps and 43 ps at WC, and 725 ps and 7 ps at BC. The worst setup path at WC runs from the R words of engine 1 (``r``) to the registers of the fourth stage.
+* Global routing started 276,077 tracks over, with its tightest area at the pins of the south edge, and left 4,576 tracks over after its extra rounds, on gcell edges that all had free tracks. Detailed routing ended with no DRC violation and every net routed.
+* The routed netlist was proved equal to the RTL in 220 s, and the outputs were known after the engine's reset.
+* The flow took 858 s, and writing the abstract about 6 minutes more. The abstract has 11,727 signal pins on M4 and 11,739 on M5, with its power pins on M5.
+
+The same row under the output figures of 6da3448 (``make pnr-lll_final`` at 6da3448) also passed, with 181 ps and 50 ps of setup and hold slack at WC and 847 ps and 27 ps at BC.
+
+We also tried to plan the pins for the dispatch, where the engines sit west and east of the unit (``make pnr-lll_final`` at 6bc80b3). Of the 8,593 inputs and flags of each engine, 6,000 took the engine's edge in bus order and the rest the nearest quarter of the north and south edges, and the group outputs, which both engines read, took the middle of the north and south edges. The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic. Global routing began 1,987,855 tracks over and was still 1,781,227 tracks over after 7 of its 30 extra rounds, so the run was stopped and the pins are left to the pin placer again.
+
+Its timing is repaired once more on the extracted routes, because in the layout at 40 % the repair before routing left one output 1.45 ps short of hold at BC.
 
 Reduction engine
 ~~~~~~~~~~~~~~~~
@@ -378,7 +414,7 @@ The first two attempts also gave the engine the port delays of the final size re
 
 Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. The engine has not been laid out since. Counted from the RTL, each engine holds these registers for its unload:
 
-=================  ====  ==========================
+=================  ====  ===================
 Register           Bits  Content
 =================  ====  ==========================
 ``out_data``       512   beat
@@ -393,6 +429,17 @@ Register           Bits  Content
 =================  ====  ==========================
 
 The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits. The seven output fields (651 bits) replace the output register of the dispatch, and the counter is one bit wider than the beat counter it replaces, so each engine has 652 registers more and ``tgl_lll`` 653 more than at e98c449.
+=======
+Reduction dispatch
+~~~~~~~~~~~~~~~~~~
+
+The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the select of the engine in turn, and is laid out with both engines (lll_engine) and the final size reduction (lll_final) as blocks. The paths between an engine and the final size reduction then run through one layout and are timed through the blocks' models at both corners, so the port delays of the final size reduction are checked against the engines' own logic and the routes between them. The engines are M6 blocks and the final size reduction an M5 block, and the dispatch uses every layer up to M7.
+
+``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 % for an engine about 720 um square, our estimate from the engine's release floorplan. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
+
+The row has not been laid out, because the engine does not route yet (Reduction engine). We took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
+
+The engine's own layout also gives these ports the 30 % shares, while the final size reduction assumes the figures above (for example the R words at the pins 245 ps after the clock edge). The R, T and T^-1 flops are spread over the engine's die, so the engine should be laid out under output delays that match these figures, or the dispatch layout will show the difference as negative slack at the block pins.
 
 QR array
 ~~~~~~~~
