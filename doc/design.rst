@@ -414,7 +414,7 @@ The first two attempts also gave the engine the port delays of the final size re
 
 Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. The engine has not been laid out since. Counted from the RTL, each engine holds these registers for its unload:
 
-=================  ====  ===================
+=================  ====  ==========================
 Register           Bits  Content
 =================  ====  ==========================
 ``out_data``       512   beat
@@ -429,7 +429,7 @@ Register           Bits  Content
 =================  ====  ==========================
 
 The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits. The seven output fields (651 bits) replace the output register of the dispatch, and the counter is one bit wider than the beat counter it replaces, so each engine has 652 registers more and ``tgl_lll`` 653 more than at e98c449.
-=======
+
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
 
