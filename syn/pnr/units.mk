@@ -432,6 +432,10 @@ PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
 PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
   swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
+# Its array pins are placed from the engine's floorplan (syn/pnr/lll_engine_plan.tcl), each edge
+# facing the array that drives it, at a spacing of one track so that every group keeps some slack.
+PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
+PNR_PIN_TRACKS_lll_loop := 1
 
 # Final size reduction shared by both engines. The reset idles both engines with their flags clear
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
@@ -470,10 +474,10 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 PNR_UNITS += lll_engine
 
 # Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
-# rotation and Q rows. The arrays feed about 8,800 pins spread over all four sides of the loop as well
-# as the engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um
-# on every side (PNR_PLACEMENT_unit). At 40 % utilization the placer left it 16 um from the die edge,
-# and global routing was a million tracks short.
+# rotation and Q rows. The arrays feed about 8,800 pins on all four sides of the loop as well as the
+# engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um on
+# every side (PNR_PLACEMENT_unit), and the Q store and the rotation in a corner. At 40 % utilization
+# the placer left the loop 16 um from the die edge, and global routing was a million tracks short.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
 PNR_UTIL_lll_engine := 20
