@@ -19,21 +19,24 @@ proc block_size {name} {
   return [list [expr {double([$master getWidth]) / $units}] [expr {double([$master getHeight]) / $units}]]
 }
 
-lassign [block_size u_loop] loop_width loop_height
-set loop_x [expr {$core_x + ($core_width - $loop_width) / 2}]
-set loop_y [expr {$core_y + ($core_height - $loop_height) / 2}]
-place_macro -macro_name u_loop -location [list $loop_x $loop_y] -orientation R0
+# A row that keeps the loop flat has no loop block to place.
+if {[$block findInst u_loop] ne "NULL"} {
+  lassign [block_size u_loop] loop_width loop_height
+  set loop_x [expr {$core_x + ($core_width - $loop_width) / 2}]
+  set loop_y [expr {$core_y + ($core_height - $loop_height) / 2}]
+  place_macro -macro_name u_loop -location [list $loop_x $loop_y] -orientation R0
+}
 
 # CORNER BLOCKS
 # The Q store takes the corner itself and the rotation lies beside it along the same horizontal edge.
 lassign [block_size u_qstore] qstore_width qstore_height
 lassign [block_size u_qrot] qrot_width qrot_height
-switch $lll_qstore_corner {
+switch $::lll_qstore_corner {
   south_east { set east 1; set north 0 }
   south_west { set east 0; set north 0 }
   north_east { set east 1; set north 1 }
   north_west { set east 0; set north 1 }
-  default { error "unknown corner $lll_qstore_corner" }
+  default { error "unknown corner $::lll_qstore_corner" }
 }
 if {$east} {
   set qstore_x [expr {$core_x + $core_width - $gap - $qstore_width}]
