@@ -473,17 +473,18 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 # because as a block the final size reduction would lose the layers above M5 that its pins take.
 PNR_UNITS += lll_engine
 
-# Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
-# rotation and Q rows. The arrays feed about 8,800 pins on all four sides of the loop as well as the
-# engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um on
-# every side (PNR_PLACEMENT_unit), and the Q store and the rotation in a corner. At 40 % utilization
-# the placer left the loop 16 um from the die edge, and global routing was a million tracks short.
+# Reduction engine, R, T and inverse T arrays with their load and unload and the swap loop, around its
+# Givens rotation and Q rows as blocks, which sit in a corner (PNR_PLACEMENT_unit). The loop is laid
+# out flat with the arrays, because as a block its 11,050 pins left the channels around it short of
+# tracks even with the pins placed from the engine's floorplan. The engine's matrix ports then set
+# the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
-PNR_UTIL_lll_engine := 20
+PNR_UTIL_lll_engine := 35
 PNR_MACROS_lll_engine :=
-PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
+PNR_BLOCKS_lll_engine := lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
+PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
 
 # The gain compensations of the QR array are laid out as blocks of its internal units, one row per
