@@ -57,6 +57,11 @@ export MACRO_PLACEMENT_TCL = $(addprefix $(dir $(DESIGN_CONFIG))../,$(PNR_PLACEM
 # A unit may keep a wider ring free of cells around its macros and blocks, in um (x y), where the nets
 # that cross a block's edge need the tracks that cells would take.
 export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(PNR_UNIT)),2 2)
+# A unit whose cells fill far less of the core than the platform's placement density may set its own
+# density, so that its cells spread over the whole core instead of packing into part of it.
+ifneq ($(PNR_DENSITY_$(PNR_UNIT)),)
+export PLACE_DENSITY = $(PNR_DENSITY_$(PNR_UNIT))
+endif
 
 # PINS
 # A unit with more ports than its edge holds at the platform's setting lists its own pin layers and the

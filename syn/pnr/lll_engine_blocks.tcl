@@ -11,7 +11,7 @@ set core_x [expr {double([$core xMin]) / $units}]
 set core_y [expr {double([$core yMin]) / $units}]
 set core_width [expr {double([$core dx]) / $units}]
 set core_height [expr {double([$core dy]) / $units}]
-set gap 10.0
+set gap 30.0
 
 proc block_size {name} {
   set master [[[ord::get_db_block] findInst $name] getMaster]
@@ -28,7 +28,9 @@ if {[$block findInst u_loop] ne "NULL"} {
 }
 
 # CORNER BLOCKS
-# The Q store takes the corner itself and the rotation lies beside it along the same horizontal edge.
+# The Q store takes the corner and the rotation lies beside it along the same horizontal edge. Both
+# have pins on every edge, so they keep a channel to the die edge for those pins and for the engine's
+# own ports in front of them.
 lassign [block_size u_qstore] qstore_width qstore_height
 lassign [block_size u_qrot] qrot_width qrot_height
 switch $::lll_qstore_corner {
