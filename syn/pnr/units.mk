@@ -477,11 +477,13 @@ PNR_UNITS += lll_engine
 # tracks even with the pins placed from the engine's floorplan. The engine's matrix ports then set
 # the die edge, so its pins are placed at every track. At 35 % utilization the placer packed the
 # cells at the platform's density of 0.6 into part of the core, and global routing was 256,785 tracks
-# over, so the cells are spread at a density of 0.3 (PNR_DENSITY_unit).
+# over, so the cells are spread at a density of 0.3 (PNR_DENSITY_unit). Routing was then still short
+# at the corners of the Q store, and a ring of 10 um around each block stays free of cells.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
 PNR_UTIL_lll_engine := 30
 PNR_DENSITY_lll_engine := 0.3
+PNR_HALO_lll_engine := 10 10
 PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
