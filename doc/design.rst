@@ -354,11 +354,11 @@ lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`
 
 The release pass (``make pnr`` at 56e61b3) repeated the second attempt's floorplan under the 30 % shares. The engine was again synthesized to 44,053 cells, the clock tree repair left the unload path to ``out_data`` 988 ps short of setup at WC, and global routing stopped with 89,179 tracks short on 74,198 gcell edges after its 30 extra rounds, after 1,521 s of the flow. These are its best figures.
 
-The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result. As a block of the dispatch, the final size reduction would route only up to M5, while its pins take M6 and M7 to fit the die edge.
+The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result.
 
-Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. The engine has not been laid out since. Counted from the RTL, each engine holds these registers for its unload:
+Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. Counted from the RTL, each engine holds these registers for its unload:
 
-=================  ====  ===================
+=================  ====  ==========================
 Register           Bits  Content
 =================  ====  ==========================
 ``out_data``       512   beat
@@ -373,7 +373,39 @@ Register           Bits  Content
 =================  ====  ==========================
 
 The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits. The seven output fields (651 bits) replace the output register of the dispatch, and the counter is one bit wider than the beat counter it replaces, so each engine has 652 registers more and ``tgl_lll`` 653 more than at e98c449.
-=======
+
+We then placed the loop's pins from the engine's floorplan. ``syn/pnr/lll_engine_plan.tcl`` gives each edge of the loop the array that it faces when the loop sits unrotated in the middle of the engine. The rows of R are split over the west and east edges, T takes the north edge by rows and T^-1 the south edge by columns, and each row or column lies beside the write buses that are indexed by it. The reciprocals, the displacement, the column-indexed swap buses of R and the rotation log take the rest of the edges. ``syn/pnr/lll_loop_pins.tcl`` runs just before the loop's pin placer (``PNR_PINS_unit``) and gives every word of 16 pins an ordered stretch of its edge in proportion to the pins on that edge, at a spacing of one track. The Q store and the Givens rotation moved into a corner of the engine. The blocks were laid out again first:
+
+==========  =======  =======  =====  ========  =======  ========  =======  ===  =====  ======
+Unit        Commit   Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
+==========  =======  =======  =====  ========  =======  ========  =======  ===  =====  ======
+lll_qrot    e98c449  20,049   46 %   395 ps    44 ps    1,144 ps  16 ps    0    10 s   82 s
+lll_qstore  e98c449  56,834   50 %   338 ps    72 ps    706 ps    17 ps    0    20 s   193 s
+lll_loop    0d7f276  154,272  26 %   196 ps    50 ps    672 ps    16 ps    0    69 s   548 s
+==========  =======  =======  =====  ========  =======  ========  =======  ===  =====  ======
+
+Each ran by ``make pnr-UNIT`` with ``PNR_CORES=2``, routed every net and was proved equal to its RTL, and the loop's pins came out in the planned groups and order. The engine itself ran by ``make pnr-lll_engine`` with ``PNR_CORES=2``, one layout at a time on a machine shared with other layouts, on the RTL of b093cc1. It does not route in any of these runs:
+
+===  =======  =====  ====  =======  ======  ========  =====  ===============================
+Run  Commit   Loop   Util  Density  Layers  Core um2  Flow   Global routing
+===  =======  =====  ====  =======  ======  ========  =====  ===============================
+1    19e7c3c  block  20 %  0.6      M7      512,752   863 s  229,775 tracks over, stopped
+2    99bfe2c  flat   35 %  0.6      M7      118,582   374 s  256,785 tracks over, stopped
+3    e27cfc4  flat   30 %  0.3      M6      138,328   419 s  345,811 tracks over, stopped
+4    973122a  flat   30 %  0.3      M6      138,328   339 s  245,025 tracks over, stopped
+===  =======  =====  ====  =======  ======  ========  =====  ===============================
+
+The density is that of placement, and the flow time ends where the router stopped. Synthesis gave 45,951 cells with the three blocks as boxes, 9,615 of them registers, and 138,233 cells with the loop flat (runs 2 and 4). Runs 1 and 2 came before the dispatch row, so the engine was the top of its hierarchy and routed up to M7. From run 3 on the engine is a block of ``lll`` and routes up to M6.
+
+* Run 1 kept the loop as a block in the middle of a core of about 716 um. Global routing ended its 30 extra rounds 115,011 tracks over, with no edge short of free tracks, the tightest spot being 142 % near (499.3, 494.8) um at the north-east corner of the loop. The repair that follows added 18,149 buffers, the rerouting left 229,775 tracks over on 15,364 short edges, up to 395 % at the same corner, and the router stopped after 863 s of the flow. The clock tree repair had left setup 192 ps short at WC from the loop's outputs into a word of T.
+* Run 2 laid out the loop flat beside the arrays, with the Q store and the rotation 10 um from the die edges in the south-east corner, and the engine's 16,164 ports at every track (28,756 places). The placer packed the cells at a density of 0.6 into part of the core, and global routing stopped in its 14th extra round with 29 % of the die over what detailed routing can fill, worst at 296 % near (330.6, 106.0) um, between the Q store and the die edge.
+* Run 3 spread the cells at a density of 0.3 and kept the blocks 30 um from the die edges. Global routing stopped with 26 % of the die over, worst at 1,506 % near (338.6, 152.8) um at the north-east corner of the Q store.
+* Run 4 also kept a ring of 10 um free of cells around each block (``PNR_HALO_unit``). Global routing stopped in its 10th extra round with 21 % of the die over, worst at 1,343 % at the same corner of the Q store.
+
+Runs 3 and 4 also spend much of their room on hold buffers. The input ports have a minimum delay of 20 ps on the ideal clock, while the registers that they feed (the arrays, the header register and the Q store) are clocked through the engine's clock tree, so each such path misses hold by about the tree's latency. The clock tree repair inserted 41,221 hold buffers in run 3 and 41,335 in run 4, and still left hold 438 ps short at ``hdr[58]`` and 527 ps short at ``hdr[86]``. The release pass named the same miss at the header register.
+
+The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
+
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
 

@@ -434,6 +434,7 @@ PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_t
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
 # Its array pins are placed from the engine's floorplan (syn/pnr/lll_engine_plan.tcl), each edge
 # facing the array that drives it, at a spacing of one track so that every group keeps some slack.
+# The engine now keeps the loop flat, and the pins stay for a layout of the engine around the loop.
 PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
 PNR_PIN_TRACKS_lll_loop := 1
 
@@ -466,8 +467,8 @@ PNR_MACROS_ingress :=
 PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
 
 # HIERARCHICAL UNITS
-# The own logic of the reduction engine is laid out with its children as blocks (PNR_BLOCKS_unit),
-# since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
+# The own logic of the reduction engine is laid out with its Givens rotation and Q store as blocks
+# (PNR_BLOCKS_unit), since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
 # the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed.
 PNR_UNITS += lll_engine
 
@@ -478,7 +479,8 @@ PNR_UNITS += lll_engine
 # the die edge, so its pins are placed at every track. At 35 % utilization the placer packed the
 # cells at the platform's density of 0.6 into part of the core, and global routing was 256,785 tracks
 # over, so the cells are spread at a density of 0.3 (PNR_DENSITY_unit). Routing was then still short
-# at the corners of the Q store, and a ring of 10 um around each block stays free of cells.
+# at the corners of the Q store, and a ring of 10 um around each block stays free of cells. The
+# engine does not route yet (doc/design.rst, Reduction engine).
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
 PNR_UTIL_lll_engine := 30
