@@ -404,7 +404,7 @@ The density is that of placement, and the flow time ends where the router stoppe
 
 Runs 3 and 4 also spend much of their room on hold buffers. The input ports have a minimum delay of 20 ps on the ideal clock, while the registers that they feed (the arrays, the header register and the Q store) are clocked through the engine's clock tree, so each such path misses hold by about the tree's latency. The clock tree repair inserted 41,221 hold buffers in run 3 and 41,335 in run 4, and still left hold 438 ps short at ``hdr[58]`` and 527 ps short at ``hdr[86]``. The release pass named the same miss at the header register.
 
-The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
+The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. Since no row holds the loop now, it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
 
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
