@@ -432,6 +432,11 @@ PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
 PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
   swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
+# Its array pins are placed from the engine's floorplan (syn/pnr/lll_engine_plan.tcl), each edge
+# facing the array that drives it, at a spacing of one track so that every group keeps some slack.
+# The engine now keeps the loop flat, and the pins stay for a layout of the engine around the loop.
+PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
+PNR_PIN_TRACKS_lll_loop := 1
 
 # Final size reduction shared by both engines. The reset idles both engines with their flags clear
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
@@ -461,22 +466,29 @@ PNR_MACROS_ingress :=
 PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
 
 # HIERARCHICAL UNITS
-# The own logic of the reduction engine is laid out with its children as blocks (PNR_BLOCKS_unit),
-# since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
+# The own logic of the reduction engine is laid out with its Givens rotation and Q store as blocks
+# (PNR_BLOCKS_unit), since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
 # the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed.
 PNR_UNITS += lll_engine
 
-# Reduction engine, R, T and inverse T arrays with their load and unload, around its swap loop, Givens
-# rotation and Q rows. The arrays feed about 8,800 pins spread over all four sides of the loop as well
-# as the engine's own matrix ports, so the loop is placed in the middle with a channel of about 220 um
-# on every side (PNR_PLACEMENT_unit). At 40 % utilization the placer left it 16 um from the die edge,
-# and global routing was a million tracks short.
+# Reduction engine, R, T and inverse T arrays with their load and unload and the swap loop, around its
+# Givens rotation and Q rows as blocks, which sit in a corner (PNR_PLACEMENT_unit). The loop is laid
+# out flat with the arrays, because as a block its 11,050 pins left the channels around it short of
+# tracks even with the pins placed from the engine's floorplan. The engine's matrix ports then set
+# the die edge, so its pins are placed at every track. At 35 % utilization the placer packed the
+# cells at the platform's density of 0.6 into part of the core, and global routing was 256,785 tracks
+# over, so the cells are spread at a density of 0.3 (PNR_DENSITY_unit). Routing was then still short
+# at the corners of the Q store, and a ring of 10 um around each block stays free of cells. The
+# engine does not route yet (doc/design.rst, Reduction engine).
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
-PNR_UTIL_lll_engine := 20
+PNR_UTIL_lll_engine := 30
+PNR_DENSITY_lll_engine := 0.3
+PNR_HALO_lll_engine := 10 10
 PNR_MACROS_lll_engine :=
-PNR_BLOCKS_lll_engine := lll_loop lll_qrot lll_qstore
+PNR_BLOCKS_lll_engine := lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
+PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
 
 # The dispatch of the reduction holds both engines and the final size reduction as blocks, so the port
