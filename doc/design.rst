@@ -545,7 +545,23 @@ routed, proof                   yes, equal
 synthesis, flow, proof          16 s, 328 s, 11 s
 ==============================  ===========================
 
-Both misses are the one path from ``rst_n`` to ``mat.ready``, which is ``rst_n`` AND the row accept, without a register. ``mat.ready`` is timed on the virtual clock, whose latency spans both corners (320 ps at WC setup, 756 ps at BC hold), while ``rst_n`` keeps its delays on the real clock. The hold check at BC then asks for 736 ps on the path, and the hold buffers in series that it took push it 6 ps past setup at WC. The other worst paths met, by 322 ps of setup at WC (``mat.valid`` to the row registers) and 29 ps of hold at BC (along ``token_pipe``). The path needs one clock for both ends, either ``mat.ready`` on the real clock or ``rst_n`` on the virtual one, and this was not tried.
+Both misses are the one path from ``rst_n`` to ``mat.ready``, which is ``rst_n`` AND the row accept, without a register. ``mat.ready`` is timed on the virtual clock, whose latency spans both corners (320 ps at WC setup, 756 ps at BC hold), while ``rst_n`` keeps its delays on the real clock. The hold check at BC then asks for 736 ps on the path, and the hold buffers in series that it took push it 6 ps past setup at WC. The other worst paths met, by 322 ps of setup at WC (``mat.valid`` to the row registers) and 29 ps of hold at BC (along ``token_pipe``). The path needs one clock for both ends, either ``mat.ready`` on the real clock or ``rst_n`` on the virtual one.
+
+A fourth run (``make pnr-qrd PNR_CORES=4`` at aa7070e, with the same blocks, floorplan and constraints) took ``mat.ready`` from the reset registers of the array instead of ``rst_n`` (see QR array), so no path runs from the reset port to the ready port. It passed:
+
+==============================  ===========================
+Figure                          ``make pnr-qrd`` at aa7070e
+==============================  ===========================
+cells, with the 14 blocks       144,113
+utilization                     32 %
+WC setup, hold                  307 ps, 59 ps
+BC setup, hold                  765 ps, 27 ps
+DRC violations                  0
+routed, proof                   yes, equal
+synthesis, flow, proof          16 s, 352 s, 7 s
+==============================  ===========================
+
+Its 14 blocks are the layouts listed above, made on the RTL of 75c63b5, whose units and boundary are those of aa7070e.
 
 The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle.
 
