@@ -672,7 +672,7 @@ The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RT
 * M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The loop's arithmetic results are cut to shared free inputs, and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves the outputs equal. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. The proof is unbounded.
 * M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
 * M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is now killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
-* M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. ``make mutant-proofs MUTANTS=M40`` passed in 296 s at dc31684 on a shared machine. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0. Until dc31684 the proof of M40 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
+* M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. ``make mutant-proofs MUTANTS=M40`` passed in 296 s at dc31684 on a shared machine. Since 75c63b5 the harness follows the reset registers of the array, starts its checks two cycles after the first reset and observes the lag registers that moved into the units, and the proof passed in 149 s at d4919c3 and in 159 s at 14c1788, where each unit is wired only to the words its schedule reads. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0. Until dc31684 the proof of M40 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
 * M10 gives ``pend_ready`` of RE ingress a reset value of 1. A miter of ``tgl_ingress_re`` with the FIFO depth of ``tgl_ingress`` compares every port and every register that both copies hold, and ``pend_ready`` only while ``pend_valid`` is set, because ``trigger_go`` reads it only then. k-induction of depth 2 (smtbmc with bitwuzla) proves it for ``ITER_EN`` 1 and 0 from any common state, with both resets and every data input free in every cycle, so no reset length is assumed and nothing is cut. The cover task reaches a cycle after a reset in which the copies' ``pend_ready`` differ and a later trigger in both. ``make mutant-proofs MUTANTS=M10`` passed in 27 s at d627302. On scratch copies the proof fails in its base case on the fault of M09 and on ``pend_ready`` held at 1 outside reset as well. M10 had been waived from 1fea3be to a7cec1f on an argument with no proof, and ``waivers.tsv`` now holds no row.
 
 We also ran eqy on the RTL of 8672fb4 with the product RTL as gold and the mutated copy as gate, both read with read_slang and matched by name. On M32 the sat strategy (depth 5) proved all 24 partitions of ``tgl_invsqrt`` in 23 s, and the sby strategy alone (k-induction of depth 4, smtbmc with bitwuzla) proved them in 24 s. The mutant flow runs no eqy configuration, so ``M32.ys``, which proves the two copies equal from any common state, stays the row's proof, and the eqy runs are recorded here only. On scratch copies sby fails a valid pipe reset to ones, and neither strategy passes a pipe one stage short. On M10 (``ITER_EN`` 1, sat at depth 5, then sby at depth 2) eqy cut RE ingress into 10,676 partitions and reached the 15-minute limit with 2,668 proved and none failed. Matching by name makes ``pend_ready`` a compared point, and sby, run on that partition of the eqy run, fails it at step 1 of the base case, because the fault changes the register and is hidden only at the ports. sat had passed the same partition by induction, so the sat strategy is kept out of every proof. On M31 (sby at depth 4) eqy cut the loop into 9,060 partitions and reached a 10-minute limit with 1,010 proved, none failed, and the partitions of ``s3_valid`` not yet run. No row but M32 was proved, so the SymbiYosys miters of M10 and M31 stand, which let the faulty register differ where nothing reads it. M37 and M40 were not run with eqy. The equivalence checker's attempt on M10 and M32 is noted in ``tools/README.rst``.
@@ -695,6 +695,8 @@ b1b6418  M48 and M49     the iterative pass
 Four faults were rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d).
 
 When the wait and seq outputs of ingress and egress were given registers in 6172469, ``oldest_leaves`` and ``oldest_rescore`` of ``tgl_regs.sv`` became registers one cycle late, and ``llr_held`` of ``tgl_egress.sv`` a register. M50, M51 and M63 moved from the three assignments to the register updates that replaced them, each with its operator on the same expression. All sixteen rows M50 to M65 were killed at 6172469 (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=2``, 288 s on a shared machine), M50 by ``unit_regs``, M51 by ``iter_status_held`` and M63 by ``status_waits``.
+
+When the QR array's row register was dropped in 75c63b5, so that a row goes straight into the row registers when it is taken, the count of ``tgl_qrd.sv`` moved from ``if (accept) row_count <= row_count + 1'b1;`` to ``if (take) row_count <= row_count + 1'b1;``. M11 moved with it, with the same operator (plus-to-minus), and ``make mutants`` kills it by ``unit_qrd`` (``MUTANTS=M11`` at 75c63b5).
 
 The old and new texts of every other row are those of its draw.
 
