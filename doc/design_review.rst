@@ -136,7 +136,7 @@ The specification of lattice reduction, the bounds, the real-form contexts, the 
    * - RV1
      - A 16-swap channel at the cap of 16 (about half of random 8 x 8 channels reach the cap) needs at least 584 cycles of reduction on the plan's stage counts, so ingress, QR, reduction and the context write come to about 1,064 cycles against 1,024.
      - serious
-     - The loop speculates past iterations that keep their pair, the inverse square root takes two steps a stage with both outcomes of the second computed ahead, Q is rotated off the loop from a swap log, the loop starts at RCOL 15, and the final size reduction runs every column of a group in parallel. A pass takes a new reciprocal straight from the Newton-Raphson output, and an overflowing final group costs no slot. The reduction is bounded at 547 cycles by a formula over its events, and the whole chain at 1,021 cycles with the context store's write holds (doc/design.rst).
+     - The loop speculates past iterations that keep their pair, the inverse square root takes two steps a stage with both outcomes of the second computed ahead, Q is rotated off the loop from a swap log, the loop starts at RCOL 15, and the final size reduction runs every column of a group in parallel. A pass takes a new reciprocal straight from the Newton-Raphson output, and an overflowing final group costs no slot. The reduction is bounded at 546 cycles by a formula over its events, and the whole chain at 1,024 cycles with the context store's write holds and the register stages of the QR array (doc/design.rst).
      - ``unit_lll`` (the latency of every timed context equals the formula, the bound against its budget), the write-hold assertions of ``tgl_ctx_check`` in every top-level test, ``prep_paced`` on every build (cap-heavy channels at one matrix per 336 cycles, every context held to 1,024 cycles), and ``make throughput-carrier``, which is not part of ``make test``.
    * - RV2
      - A zero channel column at sigma^2 = 0 leaves zero diagonals with nonzero entries above them and no flag, so the size condition fails silently. With two equal columns, the final size reduction stopped at the first group that overflowed and left the well-conditioned groups below it unreduced.
