@@ -213,7 +213,7 @@ Word                             Driven by                     Registered at the
 ``params``                                                     select in each unit and in the boundary
 ===============================  ============================  =============================================
 
-``tgl_qrd`` wires each internal unit and the boundary only to the words that their schedule can select, and ties their other input pins to zero. The masks are computed at elaboration by constant functions in ``tgl_qrd`` from the schedule tables (``SLOT``, ``UNIT_SOURCE``, ``UNIT_TAP``, ``STAGE_START``, ``BOUNDARY_STAGE`` and ``BOUNDARY_SOURCE``), so a regenerated schedule keeps them right. A word is kept if a lookup at any phase from 0 to 14 can select it, whether or not that slot holds a cell, and the stage tags of a unit also count stage 0 because they are zero out of reset.
+``tgl_qrd`` wires each internal unit and the boundary only to the words that their schedule can select, and ties their other input pins to zero. The masks are computed at elaboration by constant functions in ``tgl_qrd_pkg`` from the schedule tables (``SLOT``, ``UNIT_SOURCE``, ``UNIT_TAP``, ``STAGE_START``, ``BOUNDARY_STAGE`` and ``BOUNDARY_SOURCE``), so a regenerated schedule keeps them right. A word is kept if a lookup at any phase from 0 to 14 can select it, whether or not that slot holds a cell, and the stage tags of a unit also count stage 0 because they are zero out of reset.
 
 =================================  ============================================  =============================
 Input                              Kept at an internal unit                      Kept at the boundary
