@@ -73,6 +73,8 @@ endif
 ifneq ($(PNR_PIN_TRACKS_$(PNR_UNIT)),)
 export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS_$(PNR_UNIT)) -min_distance_in_tracks
 endif
+# A unit may also constrain its pins by a script that runs just before the pin placer.
+export PRE_IO_PLACEMENT_TCL = $(addprefix $(dir $(DESIGN_CONFIG))../,$(PNR_PINS_$(PNR_UNIT)))
 
 # HOLD REPAIR
 # A unit may have the repair keep a hold margin in ps, for what detailed routing later takes away.
