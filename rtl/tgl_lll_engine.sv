@@ -1,4 +1,4 @@
-// One lattice reduction engine with its context state, loop, Q rotation and unload.
+// One lattice reduction engine with its control, header, Q rotation and Q store around its core.
 module tgl_lll_engine
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
@@ -40,7 +40,6 @@ module tgl_lll_engine
   localparam int T_BEAT_ROWS = PREP_W / (DIM * T_W);
   localparam int T_BEATS = DIM / T_BEAT_ROWS;
   localparam int DIAG_BEATS = 2;
-  localparam int T_ROW_W = DIM * T_W;
 
   typedef enum logic [2:0] {
     ENGINE_IDLE   = 3'd0,
@@ -64,8 +63,6 @@ module tgl_lll_engine
   logic loop_done;
   logic qrot_busy;
   lll_status_t loop_status;
-
-  rvec_t d;
 
   // LOAD
   assign in_ready = load_open;
@@ -118,74 +115,50 @@ module tgl_lll_engine
     end
   end
 
-  // LOOP
-  logic reduce_we;
-  logic [DIM_W-1:0] reduce_k;
-  rvec_t reduce_r_col;
-  tvec_t reduce_t_col;
-  tvec_t reduce_tinv_row;
-  logic swap_we;
-  logic [DIM_W-1:0] swap_k;
-  rvec_t swap_r_left;
-  rvec_t swap_r_right;
-  rvec_t swap_r_upper;
-  rvec_t swap_r_lower;
-  tvec_t swap_t_left;
-  tvec_t swap_t_right;
-  tvec_t swap_tinv_upper;
-  tvec_t swap_tinv_lower;
-  word_t swap_d_upper;
-  word_t swap_d_lower;
-  logic recip_we;
-  logic [DIM_W-1:0] recip_k;
-  logic [RECIP_W-1:0] recip_upper;
-  logic [RECIP_W-1:0] recip_lower;
+  // CORE
+  // The state arrays stay in one module with the swap loop and the unload multiplexer, so that their
+  // widest buses never cross the edge of a block.
   logic log_valid;
   logic log_ready;
   logic [DIM_W-1:0] log_k;
   word_t log_cg;
   word_t log_sg;
+  logic [DIM_W-1:0] unload_row;
+  qrow_t unload_data;
 
-  tgl_lll_loop u_loop (
-      .clk            (clk),
-      .reset          (reset),
-      .start          (loop_start),
-      .n              (n),
-      .cap            (hdr.swap_cap),
-      .zsum           (zsum),
-      .r              (r_mat),
-      .t              (t_mat),
-      .tinv           (tinv_mat),
-      .recip          (recip),
-      .d              (d),
-      .done           (loop_done),
-      .status         (loop_status),
-      .reduce_we      (reduce_we),
-      .reduce_k       (reduce_k),
-      .reduce_r_col   (reduce_r_col),
-      .reduce_t_col   (reduce_t_col),
-      .reduce_tinv_row(reduce_tinv_row),
-      .swap_we        (swap_we),
-      .swap_k         (swap_k),
-      .swap_r_left    (swap_r_left),
-      .swap_r_right   (swap_r_right),
-      .swap_r_upper   (swap_r_upper),
-      .swap_r_lower   (swap_r_lower),
-      .swap_t_left    (swap_t_left),
-      .swap_t_right   (swap_t_right),
-      .swap_tinv_upper(swap_tinv_upper),
-      .swap_tinv_lower(swap_tinv_lower),
-      .swap_d_upper   (swap_d_upper),
-      .swap_d_lower   (swap_d_lower),
-      .recip_we       (recip_we),
-      .recip_k        (recip_k),
-      .recip_upper    (recip_upper),
-      .recip_lower    (recip_lower),
-      .log_valid      (log_valid),
-      .log_ready      (log_ready),
-      .log_k          (log_k),
-      .log_cg         (log_cg),
-      .log_sg         (log_sg)
+  tgl_lll_core u_core (
+      .clk           (clk),
+      .reset         (reset),
+      .take          (take),
+      .first_beat    (first_beat),
+      .in_kind       (in_kind),
+      .in_index      (in_index),
+      .in_data       (in_data[DIM*RECIP_W-1:0]),
+      .loop_start    (loop_start),
+      .n             (n),
+      .cap           (hdr.swap_cap),
+      .zsum          (zsum),
+      .done          (loop_done),
+      .status        (loop_status),
+      .log_valid     (log_valid),
+      .log_ready     (log_ready),
+      .log_k         (log_k),
+      .log_cg        (log_cg),
+      .log_sg        (log_sg),
+      .group_we      (group_we),
+      .group_j       (group_j),
+      .group_r       (group_r),
+      .group_t       (group_t),
+      .group_tinv_row(group_tinv_row),
+      .r_mat         (r_mat),
+      .t_mat         (t_mat),
+      .tinv_mat      (tinv_mat),
+      .recip         (recip),
+      .unload_take   (unload_take),
+      .unload_kind   (unload_kind),
+      .unload_part   (unload_part),
+      .unload_data   (unload_data),
+      .out_data      (out_data)
   );
 
   // Q ROWS
@@ -206,8 +179,6 @@ module tgl_lll_engine
   logic  [   Q_CHUNK_W-1:0] operand_chunk;
   word_t [Q_CHUNK_COLS-1:0] operand_upper;
   word_t [Q_CHUNK_COLS-1:0] operand_lower;
-  logic  [       DIM_W-1:0] unload_row;
-  qrow_t                    unload_data;
 
   tgl_lll_qrot u_qrot (
       .clk          (clk),
@@ -249,98 +220,12 @@ module tgl_lll_engine
       .unload_data  (unload_data)
   );
 
-  // STATE ARRAYS
-  for (genvar row = 0; row < DIM; row++) begin : g_row
-    for (genvar col = 0; col < DIM; col++) begin : g_col
-      word_t r_word;
-      tint_t t_word;
-      tint_t tinv_word;
-
-      always_ff @(posedge clk) begin
-        if (take && in_kind == PREP_RCOL && in_index == 4'(col)) begin
-          r_word <= in_data[DATA_W*row+:DATA_W];
-        end else if (reduce_we && reduce_k == DIM_W'(col) && row < col) begin
-          r_word <= reduce_r_col[row];
-        end else if (swap_we && row < int'(swap_k) - 1) begin
-          if (swap_k - 1'b1 == DIM_W'(col)) r_word <= swap_r_left[row];
-          else if (swap_k == DIM_W'(col)) r_word <= swap_r_right[row];
-        end else if (swap_we && col >= int'(swap_k) - 1 && col < int'(n)) begin
-          if (swap_k - 1'b1 == DIM_W'(row)) r_word <= swap_r_upper[col];
-          else if (swap_k == DIM_W'(row)) r_word <= swap_r_lower[col];
-        end else if (group_we && row <= int'(group_j) && col > int'(group_j) && col < int'(n)) begin
-          r_word <= group_r[row][col];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (first_beat) begin
-          t_word <= tint_t'(row == col);
-        end else if (reduce_we && reduce_k == DIM_W'(col)) begin
-          t_word <= reduce_t_col[row];
-        end else if (swap_we && swap_k - 1'b1 == DIM_W'(col)) begin
-          t_word <= swap_t_left[row];
-        end else if (swap_we && swap_k == DIM_W'(col)) begin
-          t_word <= swap_t_right[row];
-        end else if (group_we && col > int'(group_j) && col < int'(n)) begin
-          t_word <= group_t[row][col];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (first_beat) begin
-          tinv_word <= tint_t'(row == col);
-        end else if (reduce_we && reduce_k - 1'b1 == DIM_W'(row)) begin
-          tinv_word <= reduce_tinv_row[col];
-        end else if (swap_we && swap_k - 1'b1 == DIM_W'(row)) begin
-          tinv_word <= swap_tinv_upper[col];
-        end else if (swap_we && swap_k == DIM_W'(row)) begin
-          tinv_word <= swap_tinv_lower[col];
-        end else if (group_we && group_j == DIM_W'(row)) begin
-          tinv_word <= group_tinv_row[col];
-        end
-      end
-
-      assign r_mat[row][col] = r_word;
-      assign t_mat[row][col] = t_word;
-      assign tinv_mat[row][col] = tinv_word;
-    end
-
-    logic [RECIP_W-1:0] recip_word;
-
-    always_ff @(posedge clk) begin
-      if (take && in_kind == PREP_DIAG && in_index == 4'd0) begin
-        recip_word <= in_data[RECIP_W*row+:RECIP_W];
-      end else if (recip_we && recip_k - 1'b1 == DIM_W'(row)) begin
-        recip_word <= recip_upper;
-      end else if (recip_we && recip_k == DIM_W'(row)) begin
-        recip_word <= recip_lower;
-      end
-    end
-
-    assign recip[row] = recip_word;
-
-    word_t d_word;
-
-    always_ff @(posedge clk) begin
-      if (take && in_kind == PREP_DIAG && in_index == 4'd1) begin
-        d_word <= in_data[DATA_W*row+:DATA_W];
-      end else if (swap_we && swap_k - 1'b1 == DIM_W'(row)) begin
-        d_word <= swap_d_upper;
-      end else if (swap_we && swap_k == DIM_W'(row)) begin
-        d_word <= swap_d_lower;
-      end
-    end
-
-    assign d[row] = d_word;
-  end
-
   // UNLOAD
   // The next beat is counted by its kind and index, so the array multiplexer is selected straight from
   // flops, and the beat leaves from the output register. That register can hold the first beat of a
   // context while the other engine is still unloading.
   prep_kind_e next_kind;
   logic [DIM_W-1:0] next_part;
-  logic [PREP_W-1:0] unload_beat;
   lll_status_t status;
 
   assign unload_take = state == ENGINE_UNLOAD && (!out_valid || out_ready);
@@ -385,32 +270,6 @@ module tgl_lll_engine
   end
 
   always_comb begin
-    unload_beat = '0;
-    case (unload_kind)
-      PREP_TINV: begin
-        for (int row = 0; row < T_BEAT_ROWS; row++) begin
-          unload_beat[T_ROW_W*row+:T_ROW_W] = tinv_mat[DIM_W'(T_BEAT_ROWS*unload_part+row)];
-        end
-      end
-      PREP_T: begin
-        for (int row = 0; row < T_BEAT_ROWS; row++) begin
-          unload_beat[T_ROW_W*row+:T_ROW_W] = t_mat[DIM_W'(T_BEAT_ROWS*unload_part+row)];
-        end
-      end
-      PREP_DIAG: begin
-        if (unload_part[0]) unload_beat[DIM*DATA_W-1:0] = d;
-        else unload_beat[DIM*RECIP_W-1:0] = recip;
-      end
-      PREP_RCOL: begin
-        for (int row = 0; row < DIM; row++) begin
-          unload_beat[DATA_W*row+:DATA_W] = r_mat[row][unload_part];
-        end
-      end
-      default: unload_beat = unload_data;
-    endcase
-  end
-
-  always_comb begin
     status = loop_status;
     status.overflow = loop_status.overflow || final_overflow;
     status.degenerate = loop_status.degenerate || final_degenerate;
@@ -429,7 +288,6 @@ module tgl_lll_engine
       out_last   <= unload_last;
       out_hdr    <= hdr;
       out_status <= status;
-      out_data   <= unload_beat;
     end
   end
 

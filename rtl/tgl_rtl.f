@@ -45,6 +45,7 @@ rtl/tgl_lll_qstore.sv
 rtl/tgl_lll_qrot.sv
 rtl/tgl_lll_loop.sv
 rtl/tgl_lll_final.sv
+rtl/tgl_lll_core.sv
 rtl/tgl_lll_engine.sv
 rtl/tgl_lll.sv
 rtl/tgl_bounds.sv
