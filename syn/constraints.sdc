@@ -23,6 +23,7 @@ set design [current_design]
 catch {set design [get_name $design]}
 set final_reduction [expr {$design eq "tgl_lll_final"}]
 set qr_array [expr {$design eq "tgl_qrd"}]
+set reduction_engine [expr {$design in {tgl_lll_engine tgl_lll_core}}]
 
 # FINAL SIZE REDUCTION
 # The final size reduction is laid out alone, but inside tgl_lll its ports are short wires. Its inputs
@@ -60,6 +61,24 @@ if {$final_reduction} {
   set_input_delay -clock array_clk -min $io_min_delay $data_inputs
   set_output_delay -clock array_clk -max $io_max_delay [all_outputs]
   set_output_delay -clock array_clk -min $io_min_delay [all_outputs]
+} elseif {$reduction_engine} {
+  # REDUCTION ENGINE
+  # The engine's ports face the flops of the final size reduction and the dispatch, and its core's
+  # ports face the engine's own flops, all on the same clock tree, so the data ports keep the 30 %
+  # shares on a virtual clock that the router gives the tree's latency. The reset stays on the clock.
+  create_clock -name engine_clk -period $clk_period
+  set engine_inputs {}
+  foreach port $data_inputs {
+    if {[get_full_name $port] ne "reset"} {
+      lappend engine_inputs $port
+    }
+  }
+  set_input_delay -clock engine_clk -max $io_max_delay $engine_inputs
+  set_input_delay -clock engine_clk -min $io_min_delay $engine_inputs
+  set_input_delay -clock clk -max $io_max_delay [get_ports reset]
+  set_input_delay -clock clk -min $io_min_delay [get_ports reset]
+  set_output_delay -clock engine_clk -max $io_max_delay [all_outputs]
+  set_output_delay -clock engine_clk -min $io_min_delay [all_outputs]
 } else {
   set_input_delay -clock clk -max $io_max_delay $data_inputs
   set_input_delay -clock clk -min $io_min_delay $data_inputs

@@ -432,9 +432,10 @@ PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
 PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
   swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
-# Its array pins are placed from the engine's floorplan (syn/pnr/lll_engine_plan.tcl), each edge
-# facing the array that drives it, at a spacing of one track so that every group keeps some slack.
-# The engine now keeps the loop flat, and the pins stay for a layout of the engine around the loop.
+# Its array pins are placed from an earlier floorplan of the engine (syn/pnr/lll_engine_plan.tcl), each
+# edge facing the array that drives it, at a spacing of one track so that every group keeps some slack.
+# The engine now holds the loop inside its core (lll_core), so no row holds this one. It is kept as a
+# unit of its own because it times the loop alone, apart from the arrays and their multiplexers.
 PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
 PNR_PIN_TRACKS_lll_loop := 1
 
@@ -465,6 +466,24 @@ PNR_UTIL_ingress := 40
 PNR_MACROS_ingress :=
 PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.valid
 
+# Core of the reduction engine, the R, T and inverse T arrays, reciprocals and displacement with their
+# load, write-back and unload multiplexer, and the swap loop, all flat. The reset clears the loop, so
+# done, status and the log strobe are known. Its 16,600 ports set the die as for the final size
+# reduction, so it keeps M4 and M5 for its pins at every track and 20 % utilization. The pin placer
+# puts each pin beside the flops it reaches, and the engine's ports then face those pins.
+PNR_UNITS += lll_core
+
+PNR_TOP_lll_core := tgl_lll_core
+PNR_PARAMS_lll_core :=
+PNR_UTIL_lll_core := 20
+PNR_MACROS_lll_core :=
+PNR_RESET_PORTS_lll_core := reset=1
+PNR_RESET_OUTPUTS_lll_core := done status log_valid
+PNR_RESET_WHEN_lll_core := log_valid=log_k,log_cg,log_sg
+PNR_PIN_TRACKS_lll_core := 1
+PNR_HOLD_MARGIN_lll_core := 20
+PNR_ROUTED_HOLD_MARGIN_lll_core := 5
+
 # HIERARCHICAL UNITS
 # The own logic of the reduction engine is laid out with its Givens rotation and Q store as blocks
 # (PNR_BLOCKS_unit), since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
@@ -486,7 +505,7 @@ PNR_UTIL_lll_engine := 30
 PNR_DENSITY_lll_engine := 0.3
 PNR_HALO_lll_engine := 10 10
 PNR_MACROS_lll_engine :=
-PNR_BLOCKS_lll_engine := lll_qrot lll_qstore
+PNR_BLOCKS_lll_engine := lll_core lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
