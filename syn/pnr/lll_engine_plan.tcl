@@ -1,15 +1,14 @@
-# FLOORPLAN OF THE REDUCTION ENGINE
-# The swap loop sits in the middle of the engine unrotated, so each edge of the loop faces one channel
-# of the engine and the array that the engine keeps there. The rows of R split over the west and east
-# edges, T takes the north edge by rows and inverse T the south edge by columns, because each write
-# bus of the loop is indexed that way and stays beside the words it writes. The Q store and the Givens
-# rotation take the south-east corner, clear of every channel, with the rotation log at the east end
-# of the south edge.
+# FLOORPLAN OF THE SWAP LOOP'S PINS
+# The pins follow a floorplan of the engine in which the swap loop sat in its middle unrotated, so each
+# edge of the loop faced one channel of the engine and the array that the engine kept there. The rows
+# of R split over the west and east edges, T takes the north edge by rows and inverse T the south edge
+# by columns, because each write bus of the loop is indexed that way and stays beside the words it
+# writes. The engine now keeps the arrays and the loop in its core block, and only the loop's own row
+# uses this plan.
 set ::lll_dim 16
 set ::lll_word_width 16
 set ::lll_t_width 8
 set ::lll_recip_width 24
-set ::lll_qstore_corner south_east
 
 # $bus[low] to $bus[low + width - 1]
 proc lll_bits {bus low width} {

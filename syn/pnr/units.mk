@@ -432,8 +432,8 @@ PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
 PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
   swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
-# Its array pins are placed from an earlier floorplan of the engine (syn/pnr/lll_engine_plan.tcl), each
-# edge facing the array that drives it, at a spacing of one track so that every group keeps some slack.
+# Its pin script follows an earlier floorplan of the engine (syn/pnr/lll_engine_plan.tcl), each edge
+# facing the array that drives it, at a spacing of one track so that every group keeps some slack.
 # The engine now holds the loop inside its core (lll_core), so no row holds this one. It is kept as a
 # unit of its own because it times the loop alone, apart from the arrays and their multiplexers.
 PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
@@ -485,24 +485,21 @@ PNR_HOLD_MARGIN_lll_core := 20
 PNR_ROUTED_HOLD_MARGIN_lll_core := 5
 
 # HIERARCHICAL UNITS
-# The own logic of the reduction engine is laid out with its Givens rotation and Q store as blocks
-# (PNR_BLOCKS_unit), since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
+# The reduction engine is laid out with its core, Givens rotation and Q store as blocks (PNR_BLOCKS_unit),
+# since the engine whole is well over 300,000 cells and its proof would not finish. Its netlist holds
 # the blocks as boxes, which the reset bench cannot simulate, so no outputs are listed.
 PNR_UNITS += lll_engine
 
-# Reduction engine, R, T and inverse T arrays with their load and unload and the swap loop, around its
-# Givens rotation and Q rows as blocks, which sit in a corner (PNR_PLACEMENT_unit). The loop is laid
-# out flat with the arrays, because as a block its 11,050 pins left the channels around it short of
-# tracks even with the pins placed from the engine's floorplan. The engine's matrix ports then set
-# the die edge, so its pins are placed at every track. At 35 % utilization the placer packed the
-# cells at the platform's density of 0.6 into part of the core, and global routing was 256,785 tracks
-# over, so the cells are spread at a density of 0.3 (PNR_DENSITY_unit). Routing was then still short
-# at the corners of the Q store, and a ring of 10 um around each block stays free of cells. The
-# engine does not route yet (doc/design.rst, Reduction engine).
+# Reduction engine, control, header register and output register around its core, Givens rotation and
+# Q rows as blocks (PNR_PLACEMENT_unit). The core takes the north-west corner and the two small blocks
+# the south-east corner, out of the way of the nets between the core's pins and the engine's ports,
+# which the pin placer puts across a channel from them. The die must clear the core by the width of
+# both small blocks, which 30 % utilization gives for a core about 320 um square. A ring of 10 um
+# around each block stays free of cells for the nets that reach its pins. The engine's matrix ports
+# set the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
 PNR_UTIL_lll_engine := 30
-PNR_DENSITY_lll_engine := 0.3
 PNR_HALO_lll_engine := 10 10
 PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_core lll_qrot lll_qstore
