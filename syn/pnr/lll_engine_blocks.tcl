@@ -11,7 +11,7 @@ set core_x [expr {double([$core xMin]) / $units}]
 set core_y [expr {double([$core yMin]) / $units}]
 set core_width [expr {double([$core dx]) / $units}]
 set core_height [expr {double([$core dy]) / $units}]
-set edge_channel 30.0
+set edge_channel 80.0
 set gap 20.0
 
 proc block_size {name} {
