@@ -1,6 +1,7 @@
 # BLOCK PLACEMENT
-# The core block (u_core) sits unrotated in the north-west corner, close to the north and west die edges, so that the
-# engine's ports on every edge face the core's pins across a channel free of other blocks. The Q store
+# The core block (u_core) sits unrotated in the north-west corner, an equal channel from the north and
+# west die edges, so that the engine's ports on every edge face the core's pins across a channel free
+# of other blocks. The Q store
 # takes the south-east corner and the Givens rotation lies west of it along the south edge. Both stay
 # below and east of the core, where no straight route from a core pin to the die edge passes, because
 # such a route could only cross them on the one layer above their abstracts.

@@ -493,12 +493,11 @@ PNR_UNITS += lll_engine
 # Reduction engine, control, header register and output register around its core, Givens rotation and
 # Q rows as blocks (PNR_PLACEMENT_unit). The core takes the north-west corner and the two small blocks
 # the south-east corner, out of the way of the nets between the core's pins and the engine's ports,
-# which the pin placer puts across a channel from them. With a channel of 30 um the corner of the core
-# nearest the small blocks was 26,000 tracks over in global routing, so the channel is 80 um wide and
-# the die must clear it, the core and both small blocks, which 26 % utilization gives for a core about
-# 320 um square. A ring of 10 um
-# around each block stays free of cells for the nets that reach its pins. The engine's matrix ports
-# set the die edge, so its pins are placed at every track.
+# which the pin placer puts across a channel from them. With a channel of 30 um the south-west corner
+# of the core was 26,000 tracks over in global routing, so the channel is 80 um wide. The die must
+# clear the channel, the core and both small blocks, which 26 % utilization gives for a core about
+# 320 um square. A ring of 10 um around each block stays free of cells for the nets that reach its
+# pins. The engine's matrix ports set the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
 PNR_UTIL_lll_engine := 26
