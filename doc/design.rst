@@ -246,6 +246,24 @@ Lattice reduction
 
 Each engine sends its beats from an output register of its own. A counter holds the kind and index of the next beat and selects the arrays and the row of the Q store straight from its flops, so the multiplexer of R, T, T^-1, the reciprocals, the displacement and Q lies between two registers. The output register can take the first beat of a context while the other engine is still unloading, and it holds that beat until the dispatch turns to its engine. The dispatch has no output register. It passes the beats of the engine in turn through a 2:1 select and gives the ready of the bounds unit to that engine only. The output of ``tgl_lll`` is therefore a path across units, from an engine's output register through one select level in the dispatch into ``tgl_bounds``. The unit checker asserts that an engine holds a stalled beat, that only the engine in turn is released and that each engine sends its beats in order.
 
+Each engine is split into two modules. ``tgl_lll_core`` holds the state arrays with their load from the prep beats, their write-back from the loop and from the final size reduction, the swap loop itself, and the unload multiplexer with the ``out_data`` register. ``tgl_lll_engine`` keeps the control state machine, the header register, the other fields of the output register, the beat counter, the Q rotation and the Q store, and passes the store's unload row to the core. The read and write buses between the arrays and the loop (about 11,000 bits) then stay inside one module, and the core's edge is crossed only by the buses that the engine's own ports carry:
+
+===============  =========  =====  ==================================================
+Core ports       Direction  Bits   Connected to
+===============  =========  =====  ==================================================
+``in_data``      input      384    prep beats (R columns, reciprocals, displacement)
+``group_*``      input      6,277  write-back of the final size reduction
+``r_mat``        output     4,096  final size reduction
+``t_mat``        output     2,048  final size reduction
+``tinv_mat``     output     2,048  final size reduction
+``recip``        output     384    final size reduction
+``unload_data``  input      512    Q store row for the unload
+``out_data``     output     512    beat of the output register
+``log_*``        both       38     swap log to the Q rotation
+control          both       52     clock, reset, load strobes, loop start and result,
+                                   unload counter
+===============  =========  =====  ==================================================
+
 The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
 
 The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
@@ -461,6 +479,39 @@ The density is that of placement, and the flow time ends where the router stoppe
 Runs 3 and 4 also spend much of their room on hold buffers. The input ports have a minimum delay of 20 ps on the ideal clock, while the registers that they feed (the arrays, the header register and the Q store) are clocked through the engine's clock tree, so each such path misses hold by about the tree's latency. The clock tree repair inserted 41,221 hold buffers in run 3 and 41,335 in run 4, and still left hold 438 ps short at ``hdr[58]`` and 527 ps short at ``hdr[86]``. The release pass named the same miss at the header register.
 
 The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. Since no row holds the loop now, it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
+
+Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,351 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the input ports no longer need hold buffers for the tree's latency. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed.
+
+The core passed ``make pnr-layout-lll_core`` at b600759 with ``PNR_CORES=4``:
+
+===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
+Unit         Commit    Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
+===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
+lll_core     b600759   255,803  30 %   130 ps    14 ps    768 ps    6 ps     0    71 s   509 s
+===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
+
+Synthesis gave 137,043 cells, of which 17,827 are registers, and the die is 315.2 um square. Global routing began 222,558 tracks over and ended 15,823 tracks over on gcell edges that all had free tracks, and detailed routing ended with no DRC violation and every net routed. The worst setup path at WC runs from ``in_kind`` through the load decode to a word of R. The outputs were known after the reset, the routed netlist was proved equal to the RTL, and the abstract has 8,390 signal pins on M4 and 7,963 on M5.
+
+The engine places the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge has to cross another block (``syn/pnr/lll_engine_blocks.tcl``). Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
+
+===  =======  ==============  ====  ========  =====  ================================================
+Run  Commit   Channel to die  Util  Core um2  Flow   Result
+===  =======  ==============  ====  ========  =====  ================================================
+5    3fd93ca  30 um           30 %  404,340   104 s  global routing about 26,600 tracks over, stopped
+6    300d558  80 um           26 %  466,441   356 s  routed, no DRC violation, timing fails
+===  =======  ==============  ====  ========  =====  ================================================
+
+* Run 5 stopped at the end of global routing with 0.9 % of the die over what detailed routing can fill, worst at 211 % near (30.8, 291.8) um, the south-west corner of the core, where the nets from the core's west and south pins meet in the narrow channel.
+* Run 6 widened the channel between the core and the north and west die edges to 80 um. Global routing began 254,494 tracks over and ended 244 tracks over on gcell edges with free tracks. The layout has 74,895 cells at 27.3 %, every net routed, no DRC violation, and its netlist was proved equal to the RTL with the blocks compared at their pins in 1 s. Timing fails:
+
+  ======  ==========  ==========
+  Corner  Setup       Hold
+  ======  ==========  ==========
+  WC      -199.55 ps  -118.78 ps
+  BC      461.64 ps   -82.34 ps
+  ======  ==========  ==========
+
+The worst setup path runs from ``in_valid`` through the write enable of the Q rows (``q_we``) to the Q store. It starts at 1,584 ps, the late latency of the virtual clock (770 ps) and the 30 % input share, takes about 410 ps of gates and buffers across the die to the south-east corner, and the Q store's model asks for 1,358 ps ahead of its clock. The hold misses are at the core's inputs from the final size reduction (``group_t``, ``group_r``). The virtual clock takes its early latency from the engine's own 274 registers, while the core's model adds about 184 ps of hold time for the tree inside the core, so every such input needs about 120 ps of delay. The repair after the clock tree inserted 14,232 hold buffers and the one after global routing 18,062, both stopped by the repair's buffer limit. The second repair found 5,290 endpoints short of hold. The engine therefore routes but does not pass. Its hold needs the tree inside the core counted in the early latency of the engine's ports, or the core padded against its own tree, and its setup needs the Q store nearer to the engine's load inputs.
 
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
