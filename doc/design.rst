@@ -480,7 +480,7 @@ Runs 3 and 4 also spend much of their room on hold buffers. The input ports have
 
 The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. Since no row holds the loop now, it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
 
-Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,351 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the input ports no longer need hold buffers for the tree's latency. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed.
+Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,351 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the 20 ps minimum of an input is measured against the tree and not against the ideal clock. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed.
 
 The core passed ``make pnr-layout-lll_core`` at b600759 with ``PNR_CORES=4``:
 
@@ -511,7 +511,7 @@ Run  Commit   Channel to die  Util  Core um2  Flow   Result
   BC      461.64 ps   -82.34 ps
   ======  ==========  ==========
 
-The worst setup path runs from ``in_valid`` through the write enable of the Q rows (``q_we``) to the Q store. It starts at 1,584 ps, the late latency of the virtual clock (770 ps) and the 30 % input share, takes about 410 ps of gates and buffers across the die to the south-east corner, and the Q store's model asks for 1,358 ps ahead of its clock. The hold misses are at the core's inputs from the final size reduction (``group_t``, ``group_r``). The virtual clock takes its early latency from the engine's own 274 registers, while the core's model adds about 184 ps of hold time for the tree inside the core, so every such input needs about 120 ps of delay. The repair after the clock tree inserted 14,232 hold buffers and the one after global routing 18,062, both stopped by the repair's buffer limit. The second repair found 5,290 endpoints short of hold. The engine therefore routes but does not pass. Its hold needs the tree inside the core counted in the early latency of the engine's ports, or the core padded against its own tree, and its setup needs the Q store nearer to the engine's load inputs.
+The worst setup path runs from ``in_valid`` through the write enable of the Q rows (``q_we``) to the Q store. It starts at 1,584 ps, the late latency of the virtual clock (770 ps) and the 30 % input share, takes about 410 ps of gates and buffers across the die to the south-east corner, and the Q store's model asks for 1,358 ps ahead of its clock. The worst hold misses are at the core's inputs from the final size reduction (``group_t`` among them). The virtual clock takes its early latency from the 274 register clock pins of the engine's own logic, while the core's model asks for about 184 ps of hold at these pins, which we take to be the tree inside the core, so such an input needs up to about 120 ps of delay. The repair after the clock tree inserted 14,232 hold buffers and the one after global routing 18,062, both stopped by the repair's buffer limit. The second repair found 5,290 endpoints short of hold. The engine therefore routes but does not pass. Its hold needs the tree inside the core counted in the early latency of the engine's ports, or the core padded against its own tree, and its setup needs the Q store nearer to the engine's load inputs.
 
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
