@@ -335,7 +335,7 @@ Synthesis
 
 ``make synth`` synthesizes each shipped build whole at the slow corner. The sign-off rule is the layout estimate of synthesis (wires, clock tree, port buffers) with every register-to-register path lengthened by 5 % of the period, at the unrelaxed clock of 2,713 ps. The slack under ideal clocks before repair is reported and not gated. Synthesis trades spare time for area, so the margin of the estimate stays small by its own choice.
 
-The runs in the README are all of commit 56e61b3, whose RTL is that of the release. The latest paths lie in the gain scaling of the rotation unit (full and nolr) and in a CORDIC stage of internal unit 0 of the QR array (noiter). The noiter build had missed the clock by 173 ps at 7a74aaf, in two runs with the same result, on the path from the scaled candidate metrics of the LLR unit through the pair difference, rounding and clamp to ``pair_llr``. Commit 83a0e06 split the pair differences at the clamp bit and moved the clamp after the slot selection, bit-exact and with the same latency, and the build then met the clock with 35 ps to spare.
+The release runs in the README are of commit 56e61b3, whose RTL is that of release 1.0. Their latest paths lay in the gain scaling of the rotation unit (full and nolr) and in a CORDIC stage of internal unit 0 of the QR array (noiter). With the register stages of the QR array (``make synth-full`` and ``make synth-noiter`` at dc392ea), the latest paths lie in CORDIC stages of internal units 10 and 11, from a registered direction into a stage (full) and from a stage into the state register (noiter). The noiter build had missed the clock by 173 ps at 7a74aaf, in two runs with the same result, on the path from the scaled candidate metrics of the LLR unit through the pair difference, rounding and clamp to ``pair_llr``. Commit 83a0e06 split the pair differences at the clamp bit and moved the clamp after the slot selection, bit-exact and with the same latency, and the build then met the clock with 35 ps to spare.
 
 Synthesis of ``tgl_iter`` alone met the clock with 19 ps to spare before the fold of the rescoring pipeline and 12 ps after it, with 163,519 and 145,695 cells and 40,311 and 32,498 registers. The fold halved the rescoring multipliers from 32 to 16.
 
