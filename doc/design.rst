@@ -520,7 +520,7 @@ The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the select of t
 
 ``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 % for an engine about 720 um square, our estimate from the engine's release floorplan. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
 
-The row has not been laid out, because the engine does not route yet (Reduction engine). We took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
+The row has not been laid out, because the engine has no passing layout yet (Reduction engine). We took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
 
 The engine's own layout also gives these ports the 30 % shares, while the final size reduction assumes the figures above (for example the R words at the pins 245 ps after the clock edge). The R, T and T^-1 flops are spread over the engine's die, so the engine should be laid out under output delays that match these figures, or the dispatch layout will show the difference as negative slack at the block pins.
 
