@@ -243,7 +243,11 @@ ctx_readback                           every word of six READY contexts in both 
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
 ctx_readback_loads                     two whole contexts read while an 8-layer job of 1,680 REs is detected,
-                                       at least 300 reads during its output
+                                       at least 300 reads during its output. Before each image the testbench
+                                       reads words 0 to 2 of field 2 again 64 times each, with the AR delay
+                                       stepped from 0 to 7, and at least 64 of these reads must meet detection.
+                                       This puts a readback read of the LLR memory next to a consumer load
+                                       read, the cover point of two reads in a row on that memory
 ctx_readback_busy                      reads of BUSY contexts in both banks and of a context whose bank is
                                        refilled by a later job, with the other bank re-read meanwhile
 ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write three, two and one cycles ahead,

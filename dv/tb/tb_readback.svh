@@ -17,6 +17,7 @@ class tb_readback;
   // FIGURES
   longint reads;
   longint unchecked_reads;
+  longint llr_reread_cycles[$];  // AR cycle of every LLR re-read
   longint latency_sum;
   int latency_max;
   longint latency_histogram[int];
@@ -29,6 +30,11 @@ class tb_readback;
   logic [31:0] expected_value[logic [31:0]];
   logic [31:0] expected_mask[logic [31:0]];
   logic [31:0] reference[$];  // CTX_ADDR values of the reference context, re-read while another is BUSY
+
+  // LLR WORDS TO RE-READ, from the CTX lines of the script
+  int llr_repeats;
+  logic [31:0] llr_value[logic [31:0]];
+  logic [31:0] llr_mask[logic [31:0]];
 
   // STREAM HOLDS, index 0 for s_ch, 1 for s_re and 2 for s_apr
   longint hold_base[3];
@@ -116,6 +122,38 @@ class tb_readback;
                      expected, mask));
   endtask
 
+  // LLR WORD RE-READS
+  // Words 0 to 2 of field 2 sit in the LLR memory, which a consumer load reads once per PRB run. When a CTX_READY
+  // line finds its context READY, each of these words is read again with the AR delay stepped from 0 to 7, so the
+  // fetches spread over the cycles around the load reads. The values are those of the script's CTX lines.
+  function automatic void plan_llr_rereads(const ref host_cmd_t commands[$], input int repeats);
+    llr_repeats = repeats;
+    foreach (commands[i])
+      if (commands[i].op == "CTX" && commands[i].arg0[15:12] == 2 && commands[i].arg0[27:16] < 3) begin
+        llr_value[commands[i].arg0] = commands[i].arg1;
+        llr_mask[commands[i].arg0] = commands[i].arg2;
+      end
+  endfunction
+
+  task automatic reread_llr(logic [31:0] base);
+    logic [31:0] data;
+    for (int word = 0; word < 3; word++) begin
+      logic [31:0] address = (base & 32'h0000_03FF) | (32'(2) << 12) | (32'(word) << 16);
+      if (!llr_value.exists(address)) begin
+        fail($sformatf("readback: no CTX line of the script gives %s to re-read", where(address)));
+        continue;
+      end
+      host.write_check(REG_CTX_ADDR, address);
+      for (int i = 0; i < llr_repeats; i++) begin
+        timed_read(REG_CTX_DATA, data, {"CTX_DATA re-read of ", where(address)}, i % 8);
+        llr_reread_cycles.push_back(host.last_ar_cycle);
+        if ((data & llr_mask[address]) !== (llr_value[address] & llr_mask[address]))
+          fail($sformatf("readback: re-read %0d of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", i,
+                         where(address), data, llr_value[address], llr_mask[address]));
+      end
+    end
+  endtask
+
   // STATE AND OWNER
   // CTX_STATE and field 15 word 0 give the same word. A FREE context shows its last owner, or slot 0 when it has
   // had none since reset.
@@ -150,7 +188,10 @@ class tb_readback;
     host.write_check(REG_CTX_ADDR, address);
     forever begin
       host.read_value(REG_CTX_STATE, value);
-      if (int'(value[1:0]) == CTX_READY) return;
+      if (int'(value[1:0]) == CTX_READY) begin
+        if (llr_repeats > 0) reread_llr(address);
+        return;
+      end
       if (sys.cycle - start > poll_timeout) begin
         fail($sformatf("readback: %s not READY after %0d cycles, state %0d", context_name(address), poll_timeout,
                        value[1:0]));
@@ -378,6 +419,16 @@ class tb_readback;
           && read_cycles[i] <= scoreboard.last_cycle)
         during++;
     $display("FIGURE readback_reads_during_detection=%0d", during);
+    if (llr_repeats > 0) begin
+      int rereads = 0;
+      foreach (llr_reread_cycles[i])
+        if (scoreboard.first_cycle >= 0 && llr_reread_cycles[i] >= scoreboard.first_cycle
+            && llr_reread_cycles[i] <= scoreboard.last_cycle)
+          rereads++;
+      $display("FIGURE readback_llr_rereads=%0d during_detection=%0d", llr_reread_cycles.size(), rereads);
+      if (rereads < llr_repeats)
+        fail($sformatf("readback: %0d LLR re-reads met detection, at least %0d must", rereads, llr_repeats));
+    end
     if (during < least)
       fail($sformatf("readback: %0d reads met detection, the case asks for %0d", during, least));
   endfunction

@@ -41,6 +41,12 @@ class tb_tests;
         join_none
         script("iter_apr_held_credits");
       end
+      // LLR memory read by readback next to a consumer load
+      "ctx_readback_loads": begin
+        if (env.case_loaded != name && !env.load_case(name)) return;
+        env.readback.plan_llr_rereads(env.tcase.commands, 64);
+        env.run_script();
+      end
       "hard_reset_sweep": hard_reset_sweep();
       "reset_first_cycle": script("reset_first_cycle");
       "status_edges": status_edges();
