@@ -246,8 +246,10 @@ ctx_readback_loads                     two whole contexts read while an 8-layer 
                                        at least 300 reads during its output. Before each image the testbench
                                        reads words 0 to 2 of field 2 again 64 times each, with the AR delay
                                        stepped from 0 to 7, and at least 64 of these reads must meet detection.
-                                       This puts a readback read of the LLR memory next to a consumer load
-                                       read, the cover point of two reads in a row on that memory
+                                       It then reads word 16l + 15 of field 1 (the tree word of level l) 8
+                                       times for each level. This puts readback reads of the LLR memory and
+                                       of every tree memory next to consumer load reads, the cover points of
+                                       two reads in a row on those memories
 ctx_readback_busy                      reads of BUSY contexts in both banks and of a context whose bank is
                                        refilled by a later job, with the other bank re-read meanwhile
 ctx_readback_race                      CTX_DATA reads with a CTX_ADDR write three, two and one cycles ahead,

@@ -122,14 +122,17 @@ class tb_readback;
                      expected, mask));
   endtask
 
-  // LLR WORD RE-READS
-  // Words 0 to 2 of field 2 sit in the LLR memory, which a consumer load reads once per PRB run. When a CTX_READY
+  // LLR AND TREE WORD RE-READS
+  // Words 0 to 2 of field 2 sit in the LLR memory, which a consumer load reads once per PRB run, and word 16l + 15
+  // of field 1 sits in the tree memory of level l, which the tree loads read level by level. When a CTX_READY
   // line finds its context READY, each of these words is read again with the AR delay stepped from 0 to 7, so the
   // fetches spread over the cycles around the load reads. The values are those of the script's CTX lines.
   function automatic void plan_llr_rereads(const ref host_cmd_t commands[$], input int repeats);
     llr_repeats = repeats;
     foreach (commands[i])
-      if (commands[i].op == "CTX" && commands[i].arg0[15:12] == 2 && commands[i].arg0[27:16] < 3) begin
+      if (commands[i].op == "CTX" && ((commands[i].arg0[15:12] == 2 && commands[i].arg0[27:16] < 3) ||
+          (commands[i].arg0[15:12] == 1 && commands[i].arg0[19:16] == 4'd15 && commands[i].arg0[27:24] == '0)))
+      begin
         llr_value[commands[i].arg0] = commands[i].arg1;
         llr_mask[commands[i].arg0] = commands[i].arg2;
       end
@@ -137,16 +140,18 @@ class tb_readback;
 
   task automatic reread_llr(logic [31:0] base);
     logic [31:0] data;
-    for (int word = 0; word < 3; word++) begin
-      logic [31:0] address = (base & 32'h0000_03FF) | (32'(2) << 12) | (32'(word) << 16);
+    for (int word = 0; word < 3 + 16; word++) begin  // three LLR words, then the tree word of each level
+      logic [31:0] address = (word < 3) ? (base & 32'h0000_03FF) | (32'(2) << 12) | (32'(word) << 16) :
+          (base & 32'h0000_03FF) | (32'(1) << 12) | (32'(16 * (word - 3) + 15) << 16);
+      int repeats = (word < 3) ? llr_repeats : 8;
       if (!llr_value.exists(address)) begin
         fail($sformatf("readback: no CTX line of the script gives %s to re-read", where(address)));
         continue;
       end
       host.write_check(REG_CTX_ADDR, address);
-      for (int i = 0; i < llr_repeats; i++) begin
+      for (int i = 0; i < repeats; i++) begin
         timed_read(REG_CTX_DATA, data, {"CTX_DATA re-read of ", where(address)}, i % 8);
-        llr_reread_cycles.push_back(host.last_ar_cycle);
+        if (word < 3) llr_reread_cycles.push_back(host.last_ar_cycle);
         if ((data & llr_mask[address]) !== (llr_value[address] & llr_mask[address]))
           fail($sformatf("readback: re-read %0d of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", i,
                          where(address), data, llr_value[address], llr_mask[address]));
