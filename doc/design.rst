@@ -513,6 +513,8 @@ Run  Commit   Channel to die  Util  Core um2  Flow   Result
 
 The worst setup path runs from ``in_valid`` through the write enable of the Q rows (``q_we``) to the Q store. It starts at 1,584 ps, the late latency of the virtual clock (770 ps) and the 30 % input share, takes about 410 ps of gates and buffers across the die to the south-east corner, and the Q store's model asks for 1,358 ps ahead of its clock. The worst hold misses are at the core's inputs from the final size reduction (``group_t`` among them). The virtual clock takes its early latency from the 274 register clock pins of the engine's own logic, while the core's model asks for about 184 ps of hold at these pins, which we take to be the tree inside the core, so such an input needs up to about 120 ps of delay. The repair after the clock tree inserted 14,232 hold buffers and the one after global routing 18,062, both stopped by the repair's buffer limit. The second repair found 5,290 endpoints short of hold. The engine therefore routes but does not pass. Its hold needs the tree inside the core counted in the early latency of the engine's ports, or the core padded against its own tree, and its setup needs the Q store nearer to the engine's load inputs.
 
+The release pass (``make pnr`` at 95dddb0) laid the engine out again from the same RTL, constraints and scripts and gave the same cell count and the same slacks, so release 1.1 keeps this miss. A register on the Q store's write, with the rotation's ``loaded`` delayed to match, would take the Q store's 1,358 ps out of the input path. It delays the rotation of the Q rows by a cycle and can lengthen the preparation chain, which has no cycle to spare, so it was not made for the release.
+
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
 
@@ -520,7 +522,9 @@ The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the select of t
 
 ``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 % for an engine about 720 um square, our estimate from the engine's release floorplan. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
 
-The row has not been laid out, because the engine has no passing layout yet (Reduction engine). We took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
+The release pass (``make pnr`` at 95dddb0) ran the row on the failing engine's abstract, as the block flow allows. It stopped there when the disk filled, and ``make pnr-lll`` at the same commit then took it through synthesis (678 cells, the three boxes among them), floorplan, block placement and placement on a die 1,880 um square at 31 % utilization. Timing-driven global placement ended with a worst slack of -6.6 ns and a wire length of 27.1 m, and the timing repair of the clock tree stage used up the machine's 23 GB of memory and was killed, so the row has no routed result.
+
+Before the release we took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
 
 The engine's own layout also gives these ports the 30 % shares, while the final size reduction assumes the figures above (for example the R words at the pins 245 ps after the clock edge). The R, T and T^-1 flops are spread over the engine's die, so the engine should be laid out under output delays that match these figures, or the dispatch layout will show the difference as negative slack at the block pins.
 
