@@ -127,14 +127,14 @@ Lattice reduction
 
 The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes, 16 bits), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
 
-Limits of the job's modulation
-    ``ZSUM = 127, 63, 31, 15`` for QPSK, 16-, 64- and 256-QAM (``floor(127 / zmax)`` of ``Omega'``). ``RHO2_MIN = 2^10`` (``rho^2`` of ``2^-10``).
+Limit of the swap
+    ``RHO2_MIN = 2^10`` (``rho^2`` of ``2^-10``).
 
 Size reduction of column ``k`` by column ``j`` (``j < k``)
     1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``. A zero ``R[j][j]`` with a nonzero ``R[j][k]`` sets DEGENERATE, because column ``k`` then cannot be size reduced.
     2. Nothing changes when ``mu = 0``.
     3. The update is ``R[i][k] -= mu R[i][j]`` for ``i <= j``, ``T[i][k] -= mu T[i][j]`` for every ``i``, and ``Tinv[j][m] += mu Tinv[k][m]`` for every ``m``.
-    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves ``[-32768, 32767]``, when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``, or when ``sum over m of |Tinv[j][m]|`` exceeds ``ZSUM``. An update that overflows is not made.
+    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. An update that overflows is not made.
 
 Swap of columns ``k-1`` and ``k``
     With ``a = R[k-1][k]``, ``c = R[k][k]`` and ``b = R[k-1][k-1]``:
@@ -172,7 +172,9 @@ The loop
     With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` times.
 
 Final size reduction
-    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0. A group that overflows by the rule above, applied to every entry the group writes and to row ``j`` of ``Tinv``, is not made and sets OVERFLOW (in addition to a status from the loop). The lower groups still run.
+    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 18 bits (``[-131072, 131071]``), because a group can push the rows above its own out of 16 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
+
+    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 18 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value unless OVERFLOW is set.
 
 Status
     ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
@@ -184,11 +186,11 @@ Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless OVERFLOW or DEGENERATE;
-    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP, OVERFLOW or DEGENERATE;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless CAP is set or ``R[j][j]`` is 0;
+    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP or DEGENERATE is set;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    The requirements excuse only a reached cap from the size and Lovasz conditions. OVERFLOW and DEGENERATE are further exemptions of this design, for bases that 16-bit words and 8-bit ``T`` cannot hold or that are singular.
+    OVERFLOW excuses neither condition. A zero diagonal, and the DEGENERATE end of the loop, mark a basis that is singular or within ``RHO2_MIN`` of it, where no reduction can meet the conditions in these words.
 
 Bounds
 ------
@@ -198,7 +200,7 @@ With the reduction, for each level ``l < n`` and the job's ``Omega' = [wmin, wma
 * ``zmin_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmin : Tinv[l][j] wmax)``;
 * ``zmax_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmax : Tinv[l][j] wmin)``.
 
-The row sum limit keeps both in ``[-127, 127]``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
+Each bound is then clamped to ``[-127, 127]``, the range of the lattice integers of the search, so ``zmin_l = max(zmin_l, -127)`` and ``zmax_l = min(zmax_l, 127)``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
 
 Context store
 -------------
