@@ -53,7 +53,7 @@ First review
    * - DR8
      - Store S1, rescore R1, store S2, where the decoder needs S2's LLRs before it returns R1's a priori LLRs. The store interlock blocks S2 and nothing moves.
      - minor
-     - The interlock applies only to overlapping window ranges, the host rule is in the specification, and STATUS shows which stream the oldest job waits on.
+     - The interlock applies only to overlapping window ranges, the host rule is in the specification, and STATUS shows which stream the oldest job waits on. s_re takes no RE of a store job that overlaps the window range of the waiting rescore job, nor of any job after it, until the rescore job has read its entries, so the host must not wait for those REs.
      - ``top_full_iter_dr8`` and ``top_nolr_iter_dr8``: store S1, rescore R1, store S2 on another window range, with the decoder model holding R1's a priori LLRs until s_re has taken every beat of S2 and the first beat of the detect job after it. It completes, checked bit-exact.
    * - DR9
      - A rejoin that emits one candidate per cycle adds 4 cycles per RE at K = 8, so the lanes back up.

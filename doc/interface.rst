@@ -89,7 +89,7 @@ Store and rescore jobs
 
     A rescore job starts reading once every earlier store job has written its last entry. A store job is held at RE admission while an earlier rescore job that has not finished reading overlaps its window range (ranges taken modulo 2,048), and s_re takes none of its beats while it is held. A store job whose range does not overlap is admitted at once.
 
-    Output leaves in job order, and the block holds at most 64 detected REs of later jobs while a rescore job waits. The host must therefore deliver a rescore job's a priori LLRs without waiting for more than the first 64 REs of the jobs pushed after it to be accepted, and without waiting for any of their output. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
+    Output leaves in job order, and the block holds at most 64 detected REs of later jobs while a rescore job waits. The host must therefore deliver a rescore job's a priori LLRs without waiting for more than the first 64 REs of the jobs pushed after it to be accepted, and without waiting for any of their output. s_re takes no RE of a store job that overlaps the window range of the waiting rescore job, nor of any job after it, until the rescore job has read its entries, so the host must not wait for those REs. STATUS shows which stream the oldest job waits on (s_apr for a rescore job that waits for a priori LLRs).
 
     An a priori beat carries the LLRs of one RE in the packing of m_llr for the rescore job's ``L`` and ``Qm`` (one beat when ``L * Qm <= 32``, else two). The bytes above ``L * Qm`` are ignored. ``tlast`` is high on the job's last beat. An early ``tlast`` leaves the missing REs without a priori LLRs. They are output as erasures (every LLR 0, ``tuser[8]`` set), and ``APR_EARLY_LAST`` is set. A late ``tlast`` drops the beats up to and including it and sets ``APR_LATE_LAST``. Both also set ``tuser[8]`` on the job's last beat.
 
@@ -98,12 +98,12 @@ Rules for the host
     * Queue the store jobs of a transport block before its rescore jobs.
 
 Descriptor validation
-    A push is rejected, with ``ERROR.DESC_INVALID`` set, when any of these holds: ``PRB count`` is 0, ``first PRB + PRB count > 273``, ``symbols`` is 0 or above 14, ``layers`` is 0 or above 8, ``ports`` is 0 or above 16, ``layers > ports``, ``K`` is 0 or above 8, the pass type is 3, the pass type is store or rescore in a build without the iterative pass, or a store or rescore job covers more than 2,048 REs (``PRB count * 12 * symbols``). The window wraps at 2,048. A push with the table full is rejected with ``ERROR.TABLE_FULL``. A push while a soft reset runs or before the restart that follows it is rejected with ``ERROR.PUSH_BLOCKED``. A rejected job is not queued, and the host must not send its beats.
+    A push is rejected, with ``ERROR.DESC_INVALID`` set, when any of these holds: ``PRB count`` is 0, ``first PRB + PRB count > 273``, ``symbols`` is 0 or above 14, ``layers`` is 0 or above 8, ``ports`` is 0 or above 16, ``layers > ports``, ``K`` is 0 or above 8, the pass type is 3, the pass type is store or rescore in a build without the iterative pass, or a store or rescore job covers more than 2,048 REs (``PRB count * 12 * symbols``). The window wraps at 2,048. A push with the table full is rejected with ``ERROR.TABLE_FULL``. A push while a soft reset runs or before the restart that follows it is rejected with ``ERROR.PUSH_BLOCKED``, which it sets alone. Otherwise an invalid descriptor sets DESC_INVALID alone, and TABLE_FULL is set only for a valid one. A rejected job is not queued, and the host must not send its beats.
 
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned addresses. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. A write to an RO register returns ``OKAY`` and changes nothing. Fields not listed read as 0 and ignore writes.
+Registers are 32 bits wide at 4-byte aligned addresses. Address bits [1:0] are ignored. Writes honour ``wstrb``. A read or write of an address not in the table returns ``SLVERR``, and such a read returns 0. A write to an RO register returns ``OKAY`` and changes nothing. Fields not listed read as 0 and ignore writes.
 
 =======  ============  ======  ==========  =====================================================
 Offset   Name          Access  Reset       Description
@@ -121,7 +121,7 @@ Offset   Name          Access  Reset       Description
 0x028    JOB_LLL       RW      0x00000010  [7:0] swap cap
 0x02C    JOB_WIN       RW      0           [10:0] window base
 0x030    JOB_TAG       RW      0           [7:0] tag
-0x034    JOB_PUSH      WO      0           any write pushes the job, reads return 0
+0x034    JOB_PUSH      WO      0           any write pushes the job, whatever its wstrb, reads return 0
 0x038    JOB_LAST      RO      0           [8:0] table slot of the last accepted job, [31] set once a job was accepted
 0x040    CNT_RE_IN     RO      0           REs admitted to detection
 0x044    CNT_RE_OUT    RO      0           REs whose last beat left m_llr
@@ -137,14 +137,14 @@ BUILD reads 0x01110003 in the full build, 0x01110002 in the build without reduct
 
 The job registers are shadows. A push copies all of them into the job table at once, and they keep their values, so a host changes only what differs between jobs. Modulation is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM and 3 for 256-QAM. The pass type is 0 for detect, 1 for detect and store, 2 for rescore. The counters are 32 bits and wrap.
 
-``CNT_RE_IN`` also counts the erasures that an early TLAST puts in place of a job's missing REs, and it never counts an RE of a rescore job, which does not pass detection. ``CNT_RE_OUT`` counts the REs of every job, rescored REs and erasures included. A job that a soft reset closes (see Resets) counts in neither ``CNT_RE_OUT`` nor ``CNT_JOB_DONE`` and sets no ``JOB_DONE``.
+``CNT_RE_IN`` also counts the erasures that an early TLAST puts in place of a job's missing REs, the RE that it cuts short included, and it never counts an RE of a rescore job, which does not pass detection. ``CNT_RE_OUT`` counts the REs of every job, rescored REs and erasures included. The closing beat of a job that a soft reset closes (see Resets) counts in neither ``CNT_RE_OUT`` nor ``CNT_JOB_DONE`` and sets no ``JOB_DONE``, and the job's REs that left before it stay counted.
 
 STATUS
     ``[1:0]`` phase (0 running, 1 draining, 2 in soft reset, 3 flushing), ``[2]`` job table empty, ``[3]`` job table full, ``[6:4]`` what the oldest job waits on (0 nothing, 1 s_ch, 2 s_re, 3 s_apr, 4 a context, 5 m_llr), ``[25:16]`` number of jobs in the table.
 
-    The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A rescore job reads 5 as well while it still has a priori LLRs to take and ``m_llr`` holds a beat, unless it waits on ``s_apr``, because its a priori beats are then stopped only by the held output. The tail of an ``s_apr`` packet that ended late is dropped before the next job's beats, so a rescore job waits on ``s_apr`` (3) while the dropped beats are awaited. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
+    The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. When the oldest job waits on s_ch, or on a context for one of its matrices, that code is given ahead of a wait on s_re. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A rescore job reads 5 as well while it still has a priori LLRs to take and ``m_llr`` holds a beat, unless it waits on ``s_apr``, because its a priori beats are then stopped only by the held output. The tail of an ``s_apr`` packet that ended late is dropped before the next job's beats, so a rescore job waits on ``s_apr`` (3) while the dropped beats are awaited. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
 
-    A read returns the wait code of the cycle before its AR handshake (the cycle in which ``ARVALID`` and ``ARREADY`` are both high), and the other fields as they stand in the handshake cycle. The code of a cycle follows from the state of the units and from ``TVALID`` and ``TREADY`` of the streams in that cycle, and it is 0 for a cycle in which ``rst_n`` is low or the datapath is in soft reset (phase 2). The wait states reach the register file from registers in ingress and egress, and the read data register samples the code without a further register, so those registers add no delay to a read.
+    A read returns the wait code of the cycle before its AR handshake (the cycle in which ``ARVALID`` and ``ARREADY`` are both high), and the other fields as they stand in the handshake cycle. The code of a cycle follows from the state of the units and from ``TVALID`` and ``TREADY`` of the streams in that cycle. A job waits on a stream in a cycle in which that stream's TREADY is high and its TVALID low. While draining, every TREADY is low, and the code takes s_ch and s_re as idle and s_apr by its TVALID alone. The code is 0 for a cycle in which ``rst_n`` is low or the datapath is in soft reset (phase 2). The wait states reach the register file from registers in ingress and egress, and the read data register samples the code without a further register, so those registers add no delay to a read.
 
 ERROR
     ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
@@ -173,6 +173,7 @@ Context readback
 Concurrent requests
 -------------------
 
+* A write acts in the cycle before its write response becomes valid, and "the same cycle" below means that cycle.
 * The write and read channels of AXI4-Lite are served independently. When a read and a write of the same register are accepted in the same cycle, the read returns the value before the write.
 * A push and an ERROR clear in the same cycle are independent. A push that is rejected sets its ERROR bit even when the same cycle clears it.
 * A job that leaves a full table frees its slot in the next cycle, so a push in the same cycle is rejected with ``ERROR.TABLE_FULL``.
@@ -209,7 +210,7 @@ Resets
 
 Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 
-1. Draining. The input streams stop accepting beats. A beat presented on ``m_llr`` stays until it is taken. If a job's output is open (some of its beats have left and its last has not), one more beat closes it, with ``tlast`` high, ``tkeep`` all zero, ``tuser[8]`` high and the job's tag.
+1. Draining. Draining starts in the cycle in which the response of the SOFT_RESET write becomes valid. The input streams stop accepting beats. A beat presented on ``m_llr`` stays until it is taken. If a job's output is open (some of its beats have left and its last has not), one more beat closes it, with ``tlast`` high, ``tkeep`` all zero, ``tuser[8]`` high and the job's tag.
 2. Soft reset. The datapath and the job table are held in reset for 16 cycles. Every ``tready`` is low and ``m_llr_tvalid`` is low.
 3. Flushing. s_ch and s_re, and s_apr in a build with the iterative pass, accept every beat and drop it, and pushes are rejected with PUSH_BLOCKED. The host stops its sources, waits for the beats they still present to drain, and writes ``CTRL.RESTART``. The block then runs normally with an empty job table.
 
