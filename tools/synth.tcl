@@ -1,4 +1,5 @@
-set options [dict create -params {} -blackboxes {} -box_names modules -dont_use {} -threads 1 -derate 0 -stages 0]
+set options [dict create -params {} -blackboxes {} -box_names modules -dont_use {} -threads 1 -derate 0 -stages 0 \
+  -port_check 0 -reset_registers {} -reset_share 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -72,3 +73,69 @@ report_checks -path_count 20 > $out/timing.rpt
 report_wns >> $out/timing.rpt
 report_tns >> $out/timing.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+
+# PORT TIMING
+# A port reads a slack of 1e30 when no timed path starts or ends at it. Such a port is listed as
+# untimed if a path reaches it at all, and the make rule fails unless the count is 0.
+if {[dict get $options -port_check]} {
+  set untimed 0
+  set report [open $out/ports.rpt w]
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    if {[get_property $port slack_max] < 1e30} {
+      continue
+    }
+    set direction [get_property $port direction]
+    if {$direction eq "input"} {
+      set ends [get_fanout -from $port -endpoints_only]
+    } else {
+      set ends [get_fanin -to $port -startpoints_only]
+    }
+    if {[llength $ends] == 0} {
+      puts $report "no path $direction [get_full_name $port]"
+    } else {
+      puts $report "untimed $direction [get_full_name $port]"
+      incr untimed
+    }
+  }
+  puts $report "untimed ports $untimed"
+  close $report
+}
+
+# RESET PATHS
+# The worst slack of the paths from each reset register under ideal clocks, as in timing.rpt, and the worst
+# of those paths in reset_paths.rpt.
+if {[llength [dict get $options -reset_registers]] > 0} {
+  set registers [get_cells -quiet [dict get $options -reset_registers]]
+  if {[llength $registers] == 0} {
+    error "synth.tcl: no reset register matches [dict get $options -reset_registers]"
+  }
+  set report [open $out/reset.rpt w]
+  set worst 1e30
+  set untimed 0
+  foreach pin [get_pins -of_objects $registers -filter {direction == output}] {
+    set slack [get_property $pin slack_max]
+    if {$slack < 1e30} {
+      set worst [expr {min($worst, $slack)}]
+      puts $report [format "reset register %s slack %.1f" [get_full_name $pin] $slack]
+    } else {
+      puts $report "reset register [get_full_name $pin] untimed"
+      incr untimed
+    }
+  }
+  puts $report "reset registers [llength $registers]"
+  puts $report "reset untimed registers $untimed"
+  puts $report [format "reset worst slack %.1f" $worst]
+  close $report
+  report_checks -from $registers -path_count 20 > $out/reset_paths.rpt
+
+  # The budget adds maximum delays, so it comes after every other report.
+  if {[dict get $options -reset_share] > 0} {
+    set clocks [all_clocks]
+    if {[llength $clocks] != 1} {
+      error "synth.tcl: the reset budget needs one clock, found [llength $clocks]"
+    }
+    source [file join [file dirname [info script]] reset_budget.tcl]
+    set budget [expr {[dict get $options -reset_share] * [get_property [lindex $clocks 0] period]}]
+    report_reset_budget $registers $budget $out/reset.rpt
+  }
+}

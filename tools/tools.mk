@@ -52,10 +52,18 @@ SYNTH_SCRIPT := tools/synth.tcl
 # SYNTH_STAGES = 1 also writes the inner stages of synthesis to OUT_DIR/stages, which guide the equivalence
 # checker and leave the netlist as it is. BLACKBOXES are modules whose cells come from LIBS. BOX_NAMES is
 # modules (the default) or parameters, which names each box given parameters as equiv_ref does.
+# SYNTH_PORT_CHECK = 1 writes OUT_DIR/ports.rpt, which lists every port that a path reaches but no timed
+# path. SYNTH_RESET_REGISTERS (a cell pattern) writes the slack from those registers to OUT_DIR/reset.rpt,
+# and SYNTH_RESET_SHARE, if above 0, adds the latest arrival at the ends of each register's net against
+# that share of the period.
 SYNTH_STAGES ?= 0
+SYNTH_PORT_CHECK ?= 0
+SYNTH_RESET_REGISTERS ?=
+SYNTH_RESET_SHARE ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
   -libs "$(6)" -blackboxes "$(10)" -box_names $(or $(11),modules) -dont_use "$(7)" -threads $(SYNTH_THREADS) \
-  -stages $(SYNTH_STAGES) -out $(8)
+  -stages $(SYNTH_STAGES) -port_check $(SYNTH_PORT_CHECK) -reset_registers "$(SYNTH_RESET_REGISTERS)" \
+  -reset_share $(SYNTH_RESET_SHARE) -out $(8)
 # $(call synth_ports,TOP,FILELIST,OUT): the ports of TOP as JSON, in the layout of Yosys's JSON
 synth_ports = $(SYNTH) ports --top $(1) -f $(2) -o $(3)
 # $(call synth_port_times,TOP,NETLIST,LIBS,SDC,INSTANCE,INPUTS,OUTPUTS,OUT): the worst setup slack at the pins of
@@ -64,6 +72,9 @@ SYNTH_PORT_TIMES_SCRIPT := tools/port_times.tcl
 synth_port_times = $(SYNTH) $(SYNTH_PORT_TIMES_SCRIPT) -top $(1) -netlist $(2) -libs "$(3)" -sdc $(4) -instance $(5) \
   -inputs "$(6)" -outputs "$(7)" -out $(8)
 SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
+SYNTH_PORTS_PASS := ^untimed ports 0$$
+SYNTH_RESET_PASS := ^reset untimed registers 0$$
+SYNTH_RESET_BUDGET_MET := ^reset budget missed 0$$
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
 # FORMAT
