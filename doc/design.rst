@@ -260,7 +260,7 @@ Core ports       Direction  Bits   Connected to
 ``unload_data``  input      512    Q store row for the unload
 ``out_data``     output     512    beat of the output register
 ``log_*``        both       38     swap log to the Q rotation
-control          both       52     clock, reset, load strobes, loop start and result,
+control          both       45     clock, reset, load strobes, loop start and result,
                                    unload counter
 ===============  =========  =====  ==================================================
 
@@ -268,7 +268,9 @@ The loop issues a new ``k`` every other cycle on the guess that the iteration ah
 
 The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
 
-One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of small multipliers, 16 rounding adders and about 900 registers.
+One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. Counted from the RTL, the second copy costs 16 pairs of 18 by 13-bit multipliers, 16 rounding adders and 1,281 registers.
+
+The final size reduction holds the entries of R above the diagonal in 18 bits, while the engines' arrays and their write-back stay 16 bits wide. The unit keeps bits 17 and 16 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word when the engine starts its final size reduction, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products, the updates and the range checks all work on the 18-bit values, so the update adders are 27 bits wide. Rows above the group are checked against 18 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider than 16 bits. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The unit checker asserts that R is in 16 bits when an engine starts its final size reduction, that row ``j`` is in 16 bits after its group is made, and that every entry is in 16 bits at the end unless OVERFLOW is set. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
 Reduction latency
 ~~~~~~~~~~~~~~~~~
@@ -308,7 +310,7 @@ At one matrix per 336 cycles each engine takes every other context, 672 cycles a
 Bounds
 ------
 
-``tgl_bounds`` passes every beat of a context and inserts the bounds beat after the last ``T`` beat. It takes the rows of ``T^-1`` from its own output register as they pass and forms the positive and negative row sums in three stages. The row sum limit of the reduction keeps every bound within the 8-bit lattice integers, which the context store checker asserts.
+``tgl_bounds`` passes every beat of a context and inserts the bounds beat after the last ``T`` beat. It takes the rows of ``T^-1`` from its own output register as they pass and forms the low and high row sums in three stages, which hold the scaled entries, the sums of four and the clamped bounds. The sums are exact in 15 bits, because 16 entries of at most 127 times a constellation end of at most 8 reach 16,256 in magnitude. A low sum is never positive and a high sum never negative, so the last stage clamps ``zmin`` from below at -127 and ``zmax`` from above at 127. The unit checker compares the sums before the clamp and the bounds after it with its own model, and the context store checker asserts that every bound lies in ``[-127, 127]`` with ``zmin <= zmax``.
 
 Iterative pass
 --------------
@@ -379,7 +381,7 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,464 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 23,450 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
 Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register (b093cc1) moves the synthesis of the engine logic, and with it some of these times by up to 95 ps, so ``syn/constraints.sdc`` takes the larger need of the two. The table gives the needs of ``make lll-final-budgets`` at 6da3448 and on the RTL of b093cc1 (the same target on a copy of the tree with that RTL), the figure of ``syn/constraints.sdc`` at 32d28f9 and the figure before, all in ps:
 
@@ -388,7 +390,6 @@ Group           Kind    Timed pins      6da3448   b093cc1   Figure  Before
 ==============  ======  ==============  ========  ========  ======  ======
 start           input   2 of 2          105       105       105     330
 n               input   8 of 10         330       250       330     830
-zsum            input   6 of 14         170       165       170     275
 r               input   8,192 of 8,192  245       240       245     430
 t               input   4,096 of 4,096  190       190       190     445
 tinv            input   4,096 of 4,096  190       190       190     325
@@ -405,7 +406,9 @@ group_tinv_row  output  128 of 128      325       340       340     1,075
 
 The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
-As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
+The unit with 18-bit entries does not pass its layout. ``make pnr-lll_final`` synthesized it to 181,990 cells, of which 14,925 are registers, and the synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. The die grew to 355 um square at 20 %, and the repair after global routing left 133 ps of setup slack at WC. Detailed routing ended with 110 violations (37 shorts on M2 and M4, the rest spacing and end-of-line rules on M2 and M4) in about 40 places under the pins of the north edge, so extraction refused the layout and the run has no routed timing, no proof and no abstract.
+
+The layout figures below are those of the unit at 32d28f9, which held R in 16 bits and formed the row sum of ``T^-1``. As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
 
 * Synthesis gave 171,238 cells, and the layout 273,468 cells on a die 344.8 um square (27.2 % after layout).
 * Setup and hold slack were 103 ps and 43 ps at WC, and 725 ps and 7 ps at BC. The worst setup path at WC runs from the R words of engine 1 (``r``) to the registers of the fourth stage.

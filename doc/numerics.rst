@@ -186,11 +186,11 @@ Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless CAP is set or ``R[j][j]`` is 0;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless CAP or DEGENERATE is set;
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP or DEGENERATE is set;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    OVERFLOW excuses neither condition. A zero diagonal, and the DEGENERATE end of the loop, mark a basis that is singular or within ``RHO2_MIN`` of it, where no reduction can meet the conditions in these words.
+    DEGENERATE marks a basis that is singular or within ``RHO2_MIN`` of it (a zero diagonal, or a due swap below ``RHO2_MIN``), where no reduction can meet the conditions in these words. OVERFLOW excuses neither condition.
 
 Bounds
 ------

@@ -10,9 +10,13 @@ module tgl_bounds
 );
 
   localparam int ROWS = 4;  // rows of T^-1 per beat
-  localparam int TERM_W = Z_W + 4;  // entry times a constellation end of at most 8
-  localparam int SUM_W = TERM_W + 4;  // sum of 16 terms
-  localparam int QUAD_W = TERM_W + 2;  // sum of 4 terms
+  localparam int OMEGA_END = int'(omega_max(MOD_QAM256));  // largest |wmin| or |wmax|
+  localparam int TERM_MAX = T_MAX * OMEGA_END;
+  localparam int TERM_W = $clog2(TERM_MAX + 1) + 1;
+  localparam int QUAD_W = $clog2(4 * TERM_MAX + 1) + 1;  // sum of 4 terms
+  localparam int SUM_W = $clog2(MAX_LEVELS * TERM_MAX + 1) + 1;  // exact row sum
+  localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_W'(T_MAX);
+  localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(T_MAX);
 
   // OUTPUT REGISTER
   logic                     out_valid;
@@ -164,24 +168,29 @@ module tgl_bounds
   end
 
   // BOUNDS
-  // The row sum limit of the reduction keeps every sum within 8 bits, so the sums are truncated.
+  // A low sum is never above 0 and a high sum never below, so each bound is clamped on one side only.
+  logic signed [SUM_W-1:0] sum_low[ROWS];
+  logic signed [SUM_W-1:0] sum_high[ROWS];
   logic signed [Z_W-1:0] zmin_q[MAX_LEVELS];
   logic signed [Z_W-1:0] zmax_q[MAX_LEVELS];
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      sum_low[row] = (SUM_W'(quad_low[row][0]) + SUM_W'(quad_low[row][1])) +
+          (SUM_W'(quad_low[row][2]) + SUM_W'(quad_low[row][3]));
+      sum_high[row] = (SUM_W'(quad_high[row][0]) + SUM_W'(quad_high[row][1])) +
+          (SUM_W'(quad_high[row][2]) + SUM_W'(quad_high[row][3]));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (quad_valid) begin
       for (int row = 0; row < ROWS; row++) begin
-        logic signed [Z_W-1:0] low;
-        logic signed [Z_W-1:0] high;
         int level;
         level = ROWS * int'(quad_block) + row;
-        low = Z_W'((SUM_W'(quad_low[row][0]) + SUM_W'(quad_low[row][1])) +
-                   (SUM_W'(quad_low[row][2]) + SUM_W'(quad_low[row][3])));
-        high = Z_W'((SUM_W'(quad_high[row][0]) + SUM_W'(quad_high[row][1])) +
-                    (SUM_W'(quad_high[row][2]) + SUM_W'(quad_high[row][3])));
         if (level < 2 * int'(quad_layers)) begin
-          zmin_q[level] <= low;
-          zmax_q[level] <= high;
+          zmin_q[level] <= sum_low[row] < SUM_FLOOR ? Z_W'(SUM_FLOOR) : Z_W'(sum_low[row]);
+          zmax_q[level] <= sum_high[row] > SUM_CEILING ? Z_W'(SUM_CEILING) : Z_W'(sum_high[row]);
         end else begin
           zmin_q[level] <= quad_wmin;
           zmax_q[level] <= quad_wmax;

@@ -1,7 +1,10 @@
 // Handshake, beat order and bound value checks of the bounds unit, bound into every instance.
 module tgl_bounds_check
   import tgl_pkg::*;
-(
+#(
+    parameter int ROWS  = 4,
+    parameter int SUM_W = 15
+) (
     input logic clk,
     input logic rst_n,
     input logic dp_reset,
@@ -23,7 +26,13 @@ module tgl_bounds_check
     input logic        [       3:0] out_index,
     input mat_hdr_t                 out_hdr,
     input lll_status_t              out_status,
-    input logic        [PREP_W-1:0] out_data
+    input logic        [PREP_W-1:0] out_data,
+
+    // ROW SUMS BEFORE THE CLAMP
+    input logic                    quad_valid,
+    input logic        [      1:0] quad_block,
+    input logic signed [SUM_W-1:0] sum_low   [ROWS],
+    input logic signed [SUM_W-1:0] sum_high  [ROWS]
 );
 
   localparam int BOUNDS_BEAT = PREP_BEATS_LR - PREP_BEATS_QR - 1;  // right after T 3
@@ -121,28 +130,61 @@ module tgl_bounds_check
     end
   end
 
-  function automatic logic bounds_match(input logic [PREP_W-1:0] data, input mat_hdr_t hdr);
+  // Exact bounds of a level before the clamp
+  function automatic void row_bounds(input int level, input mat_hdr_t hdr, output int low,
+                                     output int high);
     int n;
-    int low;
-    int high;
     int wmin;
     int wmax;
     n = 2 * int'(hdr.layers);
     wmin = int'(omega_min(hdr.modulation));
     wmax = int'(omega_max(hdr.modulation));
-    for (int level = 0; level < MAX_LEVELS; level++) begin
-      low  = level < n ? 0 : wmin;
-      high = level < n ? 0 : wmax;
-      for (int col = 0; col < n && level < n; col++) begin
-        low += int'(tinv[level][col]) * (tinv[level][col] > 0 ? wmin : wmax);
-        high += int'(tinv[level][col]) * (tinv[level][col] > 0 ? wmax : wmin);
+    low = level < n ? 0 : wmin;
+    high = level < n ? 0 : wmax;
+    for (int col = 0; col < n && level < n; col++) begin
+      low += int'(tinv[level][col]) * (tinv[level][col] > 0 ? wmin : wmax);
+      high += int'(tinv[level][col]) * (tinv[level][col] > 0 ? wmax : wmin);
+    end
+  endfunction
+
+  function automatic logic sums_match(input logic [1:0] block, input mat_hdr_t hdr,
+                                      input logic signed [SUM_W-1:0] sum_low[ROWS],
+                                      input logic signed [SUM_W-1:0] sum_high[ROWS]);
+    int low;
+    int high;
+    for (int row = 0; row < ROWS; row++) begin
+      int level;
+      level = ROWS * int'(block) + row;
+      if (level < 2 * int'(hdr.layers)) begin
+        row_bounds(level, hdr, low, high);
+        if (int'(sum_low[row]) != low || int'(sum_high[row]) != high) return 1'b0;
+        if (low > 0 || high < 0) return 1'b0;
       end
-      if (low < -T_MAX || high > T_MAX || low > high) return 1'b0;
-      if ($signed(data[Z_W*level+:Z_W]) != low) return 1'b0;
-      if ($signed(data[MAX_LEVELS*Z_W+Z_W*level+:Z_W]) != high) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic bounds_match(input logic [PREP_W-1:0] data, input mat_hdr_t hdr);
+    int low;
+    int high;
+    logic signed [Z_W-1:0] zmin;
+    logic signed [Z_W-1:0] zmax;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      row_bounds(level, hdr, low, high);
+      low  = low < -T_MAX ? -T_MAX : low;
+      high = high > T_MAX ? T_MAX : high;
+      zmin = data[Z_W*level+:Z_W];
+      zmax = data[MAX_LEVELS*Z_W+Z_W*level+:Z_W];
+      if (int'(zmin) != low || int'(zmax) != high) return 1'b0;
+      if (zmin < -Z_W'(T_MAX) || zmax < -Z_W'(T_MAX) || zmin > zmax) return 1'b0;
     end
     return data[PREP_W-1:2*MAX_LEVELS*Z_W] == '0;
   endfunction
+
+  assert property (@(posedge clk) disable iff (reset) quad_valid |-> sums_match(
+      quad_block, context_hdr, sum_low, sum_high
+  ))
+  else $error("row sums of T^-1 block %0d differ from the exact sums", quad_block);
 
   assert property (@(posedge clk) disable iff (reset)
       out_valid && out_kind == PREP_BOUNDS |-> bounds_match(
@@ -151,12 +193,29 @@ module tgl_bounds_check
   else $error("bounds differ from T^-1 or leave [-127, 127]");
 
   // COVERAGE
+  logic clamp_low;  // some row sum of the block is clamped
+  logic clamp_high;
+
+  always_comb begin
+    clamp_low  = 1'b0;
+    clamp_high = 1'b0;
+    for (int row = 0; row < ROWS; row++) begin
+      if (sum_low[row] < -SUM_W'(T_MAX)) clamp_low = 1'b1;
+      if (sum_high[row] > SUM_W'(T_MAX)) clamp_high = 1'b1;
+    end
+  end
+
   cover property (@(posedge clk) disable iff (reset) out_valid && !out_ready && out_kind == PREP_BOUNDS);
   cover property (@(posedge clk) in_valid && in_ready && in_kind == PREP_TINV ##1 in_valid && in_ready);
+  cover property (@(posedge clk) disable iff (reset) quad_valid && clamp_low);
+  cover property (@(posedge clk) disable iff (reset) quad_valid && clamp_high);
 
 endmodule
 
-bind tgl_bounds tgl_bounds_check u_bounds_check (
+bind tgl_bounds tgl_bounds_check #(
+    .ROWS (ROWS),
+    .SUM_W(SUM_W)
+) u_bounds_check (
     .clk       (clk),
     .rst_n     (rst_n),
     .dp_reset  (ctl.dp_reset),
@@ -174,5 +233,9 @@ bind tgl_bounds tgl_bounds_check u_bounds_check (
     .out_index (prep_out.index),
     .out_hdr   (prep_out.hdr),
     .out_status(prep_out.status),
-    .out_data  (prep_out.data)
+    .out_data  (prep_out.data),
+    .quad_valid(quad_valid),
+    .quad_block(quad_block),
+    .sum_low   (sum_low),
+    .sum_high  (sum_high)
 );

@@ -40,7 +40,6 @@ module tgl_lll
   tmat_t group_t;
   tvec_t group_tinv_row;
   logic [ENGINES-1:0][COUNT_W-1:0] engine_n;
-  logic [ENGINES-1:0][ZSUM_W-1:0] engine_zsum;
   rmat_t [ENGINES-1:0] engine_r;
   tmat_t [ENGINES-1:0] engine_t;
   tmat_t [ENGINES-1:0] engine_tinv;
@@ -89,7 +88,6 @@ module tgl_lll
         .group_t         (group_t),
         .group_tinv_row  (group_tinv_row),
         .n               (engine_n[engine]),
-        .zsum            (engine_zsum[engine]),
         .r_mat           (engine_r[engine]),
         .t_mat           (engine_t[engine]),
         .tinv_mat        (engine_tinv[engine]),
@@ -103,7 +101,6 @@ module tgl_lll
       .reset         (reset),
       .start         (final_start),
       .n             (engine_n),
-      .zsum          (engine_zsum),
       .r             (engine_r),
       .t             (engine_t),
       .tinv          (engine_tinv),

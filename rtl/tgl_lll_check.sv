@@ -1,6 +1,7 @@
 // Stream, order, range and latency checks of the lattice reduction unit, bound into every instance.
 module tgl_lll_check
   import tgl_pkg::*;
+  import tgl_lll_pkg::*;
 (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -20,21 +21,24 @@ module tgl_lll_check
     input mat_hdr_t                             out_hdr,
     input lll_status_t                          out_status,
     input logic        [PREP_W-1:0]             out_data,
-    input logic        [       1:0]             log_valid,      // per engine
+    input logic        [       1:0]             log_valid,       // per engine
     input logic        [       1:0]             log_ready,
     input logic        [       1:0][       2:0] log_count,
     input logic        [       1:0]             reduce_we,
     input logic        [       1:0]             swap_we,
     input logic        [       1:0]             group_we,
+    input logic        [       3:0]             group_j,
     input logic        [       1:0]             final_start,
-    input logic        [       1:0]             final_resolve,  // a group is made or dropped
+    input logic        [       1:0]             final_resolve,   // a group is made or dropped
     input logic        [       1:0]             final_done,
     input logic        [       1:0][       4:0] engine_n,
-    input logic        [       1:0]             loop_resolve,   // loop stage 5 valid
+    input logic        [       1:0]             final_overflow,
+    input final_mat_t  [       1:0]             final_r,         // R of the final size reduction
+    input logic        [       1:0]             loop_resolve,    // loop stage 5 valid
     input logic        [       1:0]             loop_stage4,
     input logic        [       1:0]             loop_stage2,
     input logic        [       1:0]             recip_we,
-    input logic        [       1:0]             engine_valid,   // engine output registers
+    input logic        [       1:0]             engine_valid,    // engine output registers
     input logic        [       1:0]             engine_ready,
     input logic        [       1:0]             engine_last,
     input prep_kind_e  [       1:0]             engine_kind,
@@ -122,6 +126,39 @@ module tgl_lll_check
         final_resolve[engine] && resolved < int'(engine_n[engine]) - 2 |->
         ##GROUP_CYCLES final_resolve[engine])
     else $error("engine %0d final groups not %0d cycles apart", engine, GROUP_CYCLES);
+  end
+
+  // R IN THE FINAL SIZE REDUCTION
+  // Every entry above the diagonal is in 16 bits when the engine starts its final size reduction,
+  // row j is back in 16 bits after its group is made, and without OVERFLOW every entry is in 16 bits
+  // at the end, so the engine's words give R.
+  function automatic logic rows_fit(input final_mat_t r, input int first, input int last,
+                                    input int n);
+    for (int row = first; row <= last; row++) begin
+      for (int col = row + 1; col < n; col++) begin
+        if (!fits_word(WIDE_W'(r[row][col]))) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  for (genvar engine = 0; engine < 2; engine++) begin : g_final_r
+    assert property (@(posedge clk) disable iff (reset) final_start[engine] |=> rows_fit(
+        final_r[engine], 0, LEVELS - 1, LEVELS
+    ))
+    else $error("engine %0d R leaves 16 bits at the start of the final size reduction", engine);
+
+    assert property (@(posedge clk) disable iff (reset) group_we[engine] |=> rows_fit(
+        final_r[engine], int'($past(group_j)), int'($past(group_j)), int'(engine_n[engine])
+    ))
+    else $error("engine %0d row %0d leaves 16 bits after its group", engine, $past(group_j));
+
+    assert property (@(posedge clk) disable iff (reset) $rose(
+        final_done[engine]
+    ) && !final_overflow[engine] |-> rows_fit(
+        final_r[engine], 0, LEVELS - 1, int'(engine_n[engine])
+    ))
+    else $error("engine %0d R leaves 16 bits at the end without OVERFLOW", engine);
   end
 
   // The shared final size reduction commits one group at a time.
@@ -331,9 +368,10 @@ module tgl_lll_check
       (!out_status.cap_reached || out_status.swaps == out_hdr.swap_cap))
   else $error("status swaps %0d against cap %0d", out_status.swaps, out_hdr.swap_cap);
 
-  // SIZE CONDITION
-  // Every reduced column meets the size condition unless OVERFLOW or DEGENERATE is set, with the
-  // tolerance R[j][j] / 2 + 2^-9 R[j][j] + 2 codes.
+  // SIZE AND LOVASZ CONDITIONS
+  // Both conditions are excused only by CAP or DEGENERATE. The size tolerance is
+  // R[j][j] / 2 + 2^-9 R[j][j] + 2 codes, and Lovasz takes 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8,
+  // which is scaled by 64 below.
   logic signed [DATA_W-1:0] r_out[LEVELS][LEVELS];  // [row][column]
 
   always_ff @(posedge clk) begin
@@ -342,16 +380,35 @@ module tgl_lll_check
     end
   end
 
-  function automatic logic size_reduced(input logic [PREP_W-1:0] last_column, input int n);
+  function automatic longint r_entry(input logic [PREP_W-1:0] last_column, input int row,
+                                     input int col);
     logic signed [DATA_W-1:0] entry;
-    logic signed [DATA_W-1:0] diagonal;
+    entry = col == LEVELS - 1 ? last_column[DATA_W*row+:DATA_W] : r_out[row][col];
+    return longint'(entry);
+  endfunction
+
+  function automatic logic size_reduced(input logic [PREP_W-1:0] last_column, input int n);
+    longint entry;
+    longint diagonal;
     for (int col = 1; col < n; col++) begin
       for (int row = 0; row < col; row++) begin
-        entry = col == LEVELS - 1 ? last_column[DATA_W*row+:DATA_W] : r_out[row][col];
-        diagonal = r_out[row][row];
-        if (512 * (entry < 0 ? -int'(entry) : int'(entry)) > 257 * int'(diagonal) + 1024)
-          return 1'b0;
+        entry = r_entry(last_column, row, col);
+        diagonal = r_entry(last_column, row, row);
+        if (512 * (entry < 0 ? -entry : entry) > 257 * diagonal + 1024) return 1'b0;
       end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic lovasz_met(input logic [PREP_W-1:0] last_column, input int n);
+    longint above;
+    longint upper;
+    longint lower;
+    for (int col = 1; col < n; col++) begin
+      above = r_entry(last_column, col - 1, col);
+      upper = r_entry(last_column, col - 1, col - 1);
+      lower = r_entry(last_column, col, col);
+      if (191 * upper * upper > 256 * (above * above + lower * lower) + 16384) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -360,12 +417,85 @@ module tgl_lll_check
     return layers > MAX_LAYERS ? LEVELS : 2 * layers;
   endfunction
 
+  // A basis whose reduction needs T or T^-1 entries beyond 127, |mu| above 127 or loop words
+  // beyond 16 bits ends with OVERFLOW and breaks the conditions, a known issue. With the plusarg
+  // +lll_word_limits such a context, without CAP or DEGENERATE, is noted and counted instead of
+  // failed, so that the tests that build these bases keep every other check.
+  logic last_column;
+  logic excused;
+  logic known_issue;
+  logic word_limits;
+  int   contexts_out;
+  int   contexts_noted;
+
+  initial begin
+    word_limits = $test$plusargs("lll_word_limits");
+    contexts_out = 0;
+    contexts_noted = 0;
+  end
+
+  assign last_column = out_valid && out_ready && out_kind == PREP_RCOL &&
+      int'(out_index) == LEVELS - 1;
+  assign excused = out_status.cap_reached || out_status.degenerate;
+  assign known_issue = word_limits && out_status.overflow;
+
+  function automatic string context_text();
+    return $sformatf(
+        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b)",
+        contexts_out,
+        out_status.swaps,
+        out_status.cap_reached,
+        out_status.overflow,
+        out_status.degenerate
+    );
+  endfunction
+
   assert property (@(posedge clk) disable iff (reset)
-      out_valid && out_kind == PREP_RCOL && int'(out_index) == LEVELS - 1 &&
-      !out_status.overflow && !out_status.degenerate |-> size_reduced(
+      last_column && !excused && !known_issue |-> size_reduced(
       out_data, levels_of(int'(out_hdr.layers))
   ))
-  else $error("reduced R misses the size condition without OVERFLOW or DEGENERATE");
+  else $error("tgl_lll_check: %s: size condition broken", context_text());
+
+  assert property (@(posedge clk) disable iff (reset)
+      last_column && !excused && !known_issue |-> lovasz_met(
+      out_data, levels_of(int'(out_hdr.layers))
+  ))
+  else $error("tgl_lll_check: %s: Lovasz condition broken", context_text());
+
+  // The counts start in the initial block and are never reset, so they name a context as the monitor
+  // does, and they are written in plain always blocks because Verilator refuses a variable that both
+  // an initial block and an always_ff block write.
+  always @(posedge clk) begin
+    if (!reset && out_valid && out_ready && out_last) contexts_out <= contexts_out + 1;
+  end
+
+  always @(posedge clk) begin
+    logic size_broken;
+    logic lovasz_broken;
+    if (!reset && last_column && !excused && known_issue) begin
+      size_broken   = !size_reduced(out_data, levels_of(int'(out_hdr.layers)));
+      lovasz_broken = !lovasz_met(out_data, levels_of(int'(out_hdr.layers)));
+      if (size_broken)
+        $display(
+            "tgl_lll_check: %s: size condition broken, noted as a known issue (+lll_word_limits)",
+            context_text()
+        );
+      if (lovasz_broken)
+        $display(
+            "tgl_lll_check: %s: Lovasz condition broken, noted as a known issue (+lll_word_limits)",
+            context_text()
+        );
+      if (size_broken || lovasz_broken) contexts_noted <= contexts_noted + 1;
+    end
+  end
+
+  final begin
+    if (word_limits)
+      $display(
+          "tgl_lll_check: %0d contexts noted with a broken condition under OVERFLOW (+lll_word_limits)",
+          contexts_noted
+      );
+  end
 
   // LATENCY
   // The bound is checked for a context with a cap of at most 16 when, since the previous context began
@@ -425,10 +555,13 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .reduce_we({g_engine[1].u_engine.u_core.reduce_we, g_engine[0].u_engine.u_core.reduce_we}),
     .swap_we({g_engine[1].u_engine.u_core.swap_we, g_engine[0].u_engine.u_core.swap_we}),
     .group_we({g_engine[1].u_engine.group_we, g_engine[0].u_engine.group_we}),
+    .group_j(group_j),
     .final_start({g_engine[1].u_engine.final_start, g_engine[0].u_engine.final_start}),
     .final_resolve({u_final.g_control[1].resolve, u_final.g_control[0].resolve}),
     .final_done({g_engine[1].u_engine.final_done, g_engine[0].u_engine.final_done}),
     .engine_n({g_engine[1].u_engine.n, g_engine[0].u_engine.n}),
+    .final_overflow(final_overflow),
+    .final_r(u_final.r_full),
     .loop_resolve({
       g_engine[1].u_engine.u_core.u_loop.s5_valid, g_engine[0].u_engine.u_core.u_loop.s5_valid
     }),

@@ -30,7 +30,6 @@ module tgl_lll_engine
     input  tmat_t                     group_t,
     input  tvec_t                     group_tinv_row,
     output logic        [COUNT_W-1:0] n,
-    output logic        [ ZSUM_W-1:0] zsum,
     output rmat_t                     r_mat,
     output tmat_t                     t_mat,
     output tmat_t                     tinv_mat,
@@ -73,10 +72,7 @@ module tgl_lll_engine
     if (first_beat) hdr <= in_hdr;
   end
 
-  always_comb begin
-    n = (hdr.layers > LAYER_W'(MAX_LAYERS)) ? COUNT_W'(DIM) : COUNT_W'({hdr.layers, 1'b0});
-    zsum = ZSUM_W'(zsum_max(hdr.modulation));
-  end
+  assign n = (hdr.layers > LAYER_W'(MAX_LAYERS)) ? COUNT_W'(DIM) : COUNT_W'({hdr.layers, 1'b0});
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -137,7 +133,6 @@ module tgl_lll_engine
       .loop_start    (loop_start),
       .n             (n),
       .cap           (hdr.swap_cap),
-      .zsum          (zsum),
       .done          (loop_done),
       .status        (loop_status),
       .log_valid     (log_valid),

@@ -7,7 +7,6 @@ module tgl_lll_final
     input  logic                                  reset,
     input  logic       [ENGINES-1:0]              start,
     input  logic       [ENGINES-1:0][COUNT_W-1:0] n,
-    input  logic       [ENGINES-1:0][ ZSUM_W-1:0] zsum,
     input  rmat_t      [ENGINES-1:0]              r,
     input  tmat_t      [ENGINES-1:0]              t,
     input  tmat_t      [ENGINES-1:0]              tinv,
@@ -27,9 +26,6 @@ module tgl_lll_final
   localparam int PHASE_W = GAP_W - ENGINE_W;  // cycles of a slot past its first
   localparam int TPROD_W = 2 * T_W;
   localparam int TACC_W = TPROD_W + DIM_W + 1;
-  localparam int ABS_GROUPS = 4;
-  localparam int ABS_GROUP_SIZE = DIM / ABS_GROUPS;
-  localparam int ABS_PART_W = T_W + 1;
 
   // Groups of two engines issue at least two cycles apart, because the commit stage still reads the
   // update stage of its own group.
@@ -60,6 +56,7 @@ module tgl_lll_final
   logic issue_any;
   logic group_over;
   logic skip;
+  final_mat_t [ENGINES-1:0] r_full;  // engine's R with the high bits kept here
 
   // GROUP ISSUE
   // Each engine owns every fourth cycle at its own offset, so two groups never issue together and
@@ -87,17 +84,19 @@ module tgl_lll_final
   // The group ahead commits a cycle late, so row j is taken from its new values when it is in flight.
   // The row as it stands is kept beside it, because the group ahead may still overflow and leave the
   // row unchanged.
-  rsum_t f4_r_new[DIM][DIM];
-  rvec_t row_j;
+  final_sum_t f4_r_new[DIM][DIM];
+  final_vec_t row_j;
+  final_vec_t row_kept;
   logic [DIM_W-1:0] issue_j;
 
   always_comb begin
-    issue_j = next_j[issue_engine];
+    issue_j  = next_j[issue_engine];
+    row_kept = r_full[issue_engine][issue_j];
     for (int col = 0; col < DIM; col++) begin
       if (f4_valid && f4_engine == issue_engine && col > int'(issue_j)) begin
-        row_j[col] = f4_r_new[issue_j][col][DATA_W-1:0];
+        row_j[col] = f4_r_new[issue_j][col][FINAL_R_W-1:0];
       end else begin
-        row_j[col] = r[issue_engine][issue_j][col];
+        row_j[col] = row_kept[col];
       end
     end
   end
@@ -105,8 +104,8 @@ module tgl_lll_final
   logic f1_valid;
   logic [ENGINE_W-1:0] f1_engine;
   logic [DIM_W-1:0] f1_j;
-  rvec_t f1_row;
-  rvec_t f1_row_kept;  // row j without the group ahead
+  final_vec_t f1_row;
+  final_vec_t f1_row_kept;  // row j without the group ahead
   logic [RECIP_W-1:0] f1_recip;
   logic f1_b_zero;
 
@@ -120,7 +119,7 @@ module tgl_lll_final
       f1_engine   <= issue_engine;
       f1_j        <= issue_j;
       f1_row      <= row_j;
-      f1_row_kept <= r[issue_engine][issue_j];
+      f1_row_kept <= row_kept;
       f1_recip    <= recip[issue_engine][issue_j];
       f1_b_zero   <= row_j[issue_j] == '0;
     end
@@ -133,8 +132,8 @@ module tgl_lll_final
   logic f2_valid;
   logic [ENGINE_W-1:0] f2_engine;
   logic [DIM_W-1:0] f2_j;
-  mu_product_t f2_product[DIM];
-  mu_product_t f2_product_kept[DIM];
+  final_product_t f2_product[DIM];
+  final_product_t f2_product_kept[DIM];
   logic f2_b_zero;
   logic f2_singular;
   logic f2_singular_kept;
@@ -159,8 +158,8 @@ module tgl_lll_final
       end
     end
     for (int col = 0; col < DIM; col++) begin
-      f2_product[col]      <= mu_product(f1_row[col], f1_recip);
-      f2_product_kept[col] <= mu_product(f1_row_kept[col], f1_recip);
+      f2_product[col]      <= final_mu_product(f1_row[col], f1_recip);
+      f2_product_kept[col] <= final_mu_product(f1_row_kept[col], f1_recip);
     end
   end
 
@@ -177,8 +176,8 @@ module tgl_lll_final
     mu_over = 1'b0;
     mu_over_kept = 1'b0;
     for (int col = 0; col < DIM; col++) begin
-      mu_wide[col] = mu_round(f2_product[col]);
-      mu_wide_kept[col] = mu_round(f2_product_kept[col]);
+      mu_wide[col] = final_mu_round(f2_product[col]);
+      mu_wide_kept[col] = final_mu_round(f2_product_kept[col]);
       active[col] = col > int'(f2_j) && col < int'(n[f2_engine]) && !f2_b_zero;
       if (active[col] && mu_overflows(mu_wide[col])) mu_over = 1'b1;
       if (active[col] && mu_overflows(mu_wide_kept[col])) mu_over_kept = 1'b1;
@@ -191,7 +190,7 @@ module tgl_lll_final
   mu_t f3_mu[DIM];
   logic f3_mu_over;
   logic f3_singular;
-  rvec_t f3_col_r;
+  final_vec_t f3_col_r;
   tvec_t f3_col_t;
   tvec_t f3_tinv_j;
 
@@ -211,7 +210,7 @@ module tgl_lll_final
       else f3_mu[col] <= mu_wide[col][MU_W-1:0];
     end
     for (int row = 0; row < DIM; row++) begin
-      f3_col_r[row] <= r[f2_engine][row][f2_j];
+      f3_col_r[row] <= r_full[f2_engine][row][f2_j];
       f3_col_t[row] <= t[f2_engine][row][f2_j];
     end
     f3_tinv_j <= tinv[f2_engine][f2_j];
@@ -223,7 +222,7 @@ module tgl_lll_final
   tsum_t f4_t_new[DIM][DIM];
   tprod_t f4_tinv_prod[DIM][DIM];
   tvec_t f4_tinv_j;
-  rmat_t r_now;
+  final_mat_t r_now;
   tmat_t t_now;
   tmat_t tinv_now;
 
@@ -232,7 +231,7 @@ module tgl_lll_final
     else f4_valid <= f3_valid;
   end
 
-  assign r_now = r[f3_engine];
+  assign r_now = r_full[f3_engine];
   assign t_now = t[f3_engine];
   assign tinv_now = tinv[f3_engine];
 
@@ -247,7 +246,7 @@ module tgl_lll_final
       for (int row = 0; row < DIM; row++) begin
         for (int col = 0; col < DIM; col++) begin
           if (row < col)
-            f4_r_new[row][col] <= rsum_t'(r_now[row][col]) - f3_mu[col] * f3_col_r[row];
+            f4_r_new[row][col] <= final_sum_t'(r_now[row][col]) - f3_mu[col] * f3_col_r[row];
           else f4_r_new[row][col] <= '0;
           f4_t_new[row][col] <= tsum_t'(t_now[row][col]) - f3_mu[col] * f3_col_t[row];
           f4_tinv_prod[row][col] <= f3_mu[row] * tinv_now[row][col];
@@ -257,6 +256,8 @@ module tgl_lll_final
   end
 
   // RANGE CHECKS AND TINV ROW
+  // Rows above j keep 18 bits, and row j must be back in 16 once the group is made. The rows below
+  // j are not checked, because a dropped group can leave them wider than 16 bits.
   logic range_over;
   tacc_t tinv_sum[DIM];
 
@@ -264,7 +265,10 @@ module tgl_lll_final
     range_over = f4_mu_over;
     for (int row = 0; row < DIM; row++) begin
       for (int col = 0; col < DIM; col++) begin
-        if (row < col && !fits_word(WIDE_W'(f4_r_new[row][col]))) range_over = 1'b1;
+        if (row < col && row < int'(f4_j) && !fits_final(WIDE_W'(f4_r_new[row][col])))
+          range_over = 1'b1;
+        if (row < col && row == int'(f4_j) && !fits_word(WIDE_W'(f4_r_new[row][col])))
+          range_over = 1'b1;
         if (!fits_tint(WIDE_W'(f4_t_new[row][col]))) range_over = 1'b1;
       end
     end
@@ -289,24 +293,12 @@ module tgl_lll_final
   end
 
   // COMMIT
-  logic [ABS_PART_W-1:0] abs_part[ABS_GROUPS];
-  logic [ ABS_SUM_W-1:0] abs_sum;
-
   always_comb begin
     group_over = f5_range_over;
-    abs_sum = '0;
     for (int col = 0; col < DIM; col++) begin
       if (!fits_tint(WIDE_W'(f5_tinv_sum[col]))) group_over = 1'b1;
       group_tinv_row[col] = f5_tinv_sum[col][T_W-1:0];
     end
-    for (int group = 0; group < ABS_GROUPS; group++) begin
-      abs_part[group] = '0;
-      for (int member = 0; member < ABS_GROUP_SIZE; member++) begin
-        abs_part[group] += ABS_PART_W'(tint_abs(group_tinv_row[ABS_GROUP_SIZE*group+member]));
-      end
-      abs_sum += ABS_SUM_W'(abs_part[group]);
-    end
-    if (abs_sum > ABS_SUM_W'(zsum[f4_engine])) group_over = 1'b1;
     for (int row = 0; row < DIM; row++) begin
       for (int col = 0; col < DIM; col++) begin
         group_r[row][col] = row < col ? f4_r_new[row][col][DATA_W-1:0] : '0;
@@ -317,6 +309,32 @@ module tgl_lll_final
 
   assign skip = f5_valid && group_over;
   assign group_j = f4_j;
+
+  // HIGH BITS OF R
+  // The engines hold the low 16 bits of R. Bits 17 and 16 of every entry above the diagonal are kept
+  // here, taken from the sign of the engine's word at the start and written with every group.
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_high
+    for (genvar row = 0; row < DIM; row++) begin : g_row
+      for (genvar col = 0; col < DIM; col++) begin : g_col
+        if (row < col) begin : g_upper
+          logic [HIGH_W-1:0] high;
+
+          always_ff @(posedge clk) begin
+            if (start[engine]) begin
+              high <= {HIGH_W{r[engine][row][col][DATA_W-1]}};
+            end else if (group_we[engine] && row <= int'(group_j) && col > int'(group_j) &&
+                         col < int'(n[engine])) begin
+              high <= f4_r_new[row][col][FINAL_R_W-1:DATA_W];
+            end
+          end
+
+          assign r_full[engine][row][col] = {high, r[engine][row][col]};
+        end else begin : g_lower
+          assign r_full[engine][row][col] = final_word_t'(r[engine][row][col]);
+        end
+      end
+    end
+  end
 
   // CONTROL
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_control

@@ -8,7 +8,6 @@ module tgl_lll_loop
     input  logic                      start,
     input  logic        [COUNT_W-1:0] n,
     input  logic        [  CAP_W-1:0] cap,
-    input  logic        [ ZSUM_W-1:0] zsum,
     input  rmat_t                     r,
     input  tmat_t                     t,
     input  tmat_t                     tinv,
@@ -44,9 +43,6 @@ module tgl_lll_loop
     output word_t                     log_sg
 );
 
-  localparam int ABS_GROUPS = 4;
-  localparam int ABS_GROUP_SIZE = DIM / ABS_GROUPS;
-  localparam int ABS_PART_W = T_W + 1;
   localparam int PROD_W = 2 * DATA_W;
   localparam int RECIP_LATENCY = 6;  // of tgl_nr_recip, asserted in the checker
 
@@ -246,8 +242,7 @@ module tgl_lll_loop
 
   // RANGE CHECKS
   word_t a_new;
-  logic range_over;
-  logic [ABS_PART_W-1:0] abs_part[ABS_GROUPS];
+  logic  range_over;
 
   always_comb begin
     a_new = s4_a_new;
@@ -257,12 +252,6 @@ module tgl_lll_loop
       if (!fits_tint(WIDE_W'(s4_t_new[row])) || !fits_tint(WIDE_W'(s4_tinv_new[row])))
         range_over = 1'b1;
     end
-    for (int group = 0; group < ABS_GROUPS; group++) begin
-      abs_part[group] = '0;
-      for (int member = 0; member < ABS_GROUP_SIZE; member++) begin
-        abs_part[group] += ABS_PART_W'(tint_abs(s4_tinv_new[ABS_GROUP_SIZE*group+member][T_W-1:0]));
-      end
-    end
   end
 
   logic s5_valid;
@@ -270,7 +259,6 @@ module tgl_lll_loop
   logic s5_mu_zero;
   logic s5_range_over;
   logic s5_singular;
-  logic [ABS_PART_W-1:0] s5_abs_part[ABS_GROUPS];
   word_t s5_a;
   word_t s5_c;
   square_t s5_a2;
@@ -290,7 +278,6 @@ module tgl_lll_loop
     s5_mu_zero    <= s4_mu_zero;
     s5_range_over <= range_over;
     s5_singular   <= s4_singular;
-    s5_abs_part   <= abs_part;
     s5_a          <= a_new;
     s5_c          <= s4_c;
     s5_a2         <= square_t'(a_new * a_new);
@@ -304,15 +291,12 @@ module tgl_lll_loop
   end
 
   // LOVASZ TEST AND OUTCOME
-  logic [ABS_SUM_W-1:0] abs_sum;
   logic overflow;
   logic [RHO2_W-1:0] rho2;
   logic swap_due;
 
   always_comb begin
-    abs_sum = '0;
-    for (int group = 0; group < ABS_GROUPS; group++) abs_sum += ABS_SUM_W'(s5_abs_part[group]);
-    overflow = s5_valid && !s5_mu_zero && (s5_range_over || abs_sum > ABS_SUM_W'(zsum));
+    overflow = s5_valid && !s5_mu_zero && s5_range_over;
     rho2 = RHO2_W'(s5_a2) + RHO2_W'(s5_c2);
     swap_due = s5_valid && !overflow && (SQUARE_W + 2)'(s5_b3) > {rho2, 2'b00};
   end

@@ -12,7 +12,6 @@ package tgl_lll_pkg;
   localparam int Q_CHUNK_COLS = 8;  // Q columns rotated per cycle
   localparam int Q_CHUNKS = Q_COLS / Q_CHUNK_COLS;
   localparam int Q_CHUNK_W = $clog2(Q_CHUNKS);
-  localparam int ZSUM_W = 7;
   localparam int WIDE_W = 48;  // carrier for range checks and saturation
 
   // FORMATS
@@ -22,7 +21,9 @@ package tgl_lll_pkg;
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int RSUM_W = DATA_W + MU_W + 1;  // R - mu R
   localparam int TSUM_W = 2 * T_W + 1;  // T - mu T
-  localparam int ABS_SUM_W = T_W + DIM_W;
+  localparam int FINAL_R_W = 18;  // R above the diagonal during the final size reduction
+  localparam int HIGH_W = FINAL_R_W - DATA_W;  // bits of those entries above the engine's word
+  localparam int FINAL_SUM_W = FINAL_R_W + MU_W + 1;
 
   typedef logic signed [DATA_W-1:0] word_t;
   typedef logic signed [T_W-1:0] tint_t;
@@ -35,6 +36,10 @@ package tgl_lll_pkg;
   typedef word_t [Q_COLS-1:0] qrow_t;
   typedef logic signed [RSUM_W-1:0] rsum_t;
   typedef logic signed [TSUM_W-1:0] tsum_t;
+  typedef logic signed [FINAL_R_W-1:0] final_word_t;
+  typedef final_word_t [DIM-1:0] final_vec_t;
+  typedef final_vec_t [DIM-1:0] final_mat_t;  // [row][column]
+  typedef logic signed [FINAL_SUM_W-1:0] final_sum_t;
 
   // R x recip in two halves, which are summed with the rounding constant a stage later.
   typedef struct packed {
@@ -57,6 +62,27 @@ package tgl_lll_pkg;
     return sum >>> MU_SHIFT;
   endfunction
 
+  // The same product of an 18-bit entry of the final size reduction
+  typedef struct packed {
+    logic signed [FINAL_R_W+RECIP_HALF_W:0] low;
+    logic signed [FINAL_R_W+RECIP_HALF_W:0] high;
+  } final_product_t;
+
+  function automatic final_product_t final_mu_product(input final_word_t value,
+                                                      input logic [RECIP_W-1:0] recip);
+    final_product_t product;
+    product.low  = value * $signed({1'b0, recip[RECIP_HALF_W-1:0]});
+    product.high = value * $signed({1'b0, recip[RECIP_W-1:RECIP_HALF_W]});
+    return product;
+  endfunction
+
+  function automatic logic signed [WIDE_W-1:0] final_mu_round(input final_product_t product);
+    logic signed [WIDE_W-1:0] sum;
+    sum = (WIDE_W'(product.high) <<< RECIP_HALF_W) + WIDE_W'(product.low) +
+        (WIDE_W'(1) <<< (MU_SHIFT - 1));
+    return sum >>> MU_SHIFT;
+  endfunction
+
   function automatic logic mu_overflows(input logic signed [WIDE_W-1:0] mu);
     return mu > WIDE_W'(MU_MAX) || mu < -WIDE_W'(MU_MAX);
   endfunction
@@ -64,6 +90,10 @@ package tgl_lll_pkg;
   // RANGES
   function automatic logic fits_word(input logic signed [WIDE_W-1:0] value);
     return value <= WIDE_W'(32767) && value >= -WIDE_W'(32768);
+  endfunction
+
+  function automatic logic fits_final(input logic signed [WIDE_W-1:0] value);
+    return value <= WIDE_W'(131071) && value >= -WIDE_W'(131072);
   endfunction
 
   function automatic logic fits_tint(input logic signed [WIDE_W-1:0] value);
@@ -83,10 +113,6 @@ package tgl_lll_pkg;
 
   function automatic word_t givens_round(input logic signed [WIDE_W-1:0] value);
     return sat_word(givens_scale(value));
-  endfunction
-
-  function automatic logic [T_W-2:0] tint_abs(input tint_t value);
-    return value[T_W-1] ? (T_W - 1)'(-value) : value[T_W-2:0];
   endfunction
 
 endpackage

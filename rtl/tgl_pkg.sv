@@ -192,16 +192,6 @@ package tgl_pkg;
   localparam int DEFAULT_SWAP_CAP = 16;
   localparam int LLL_LAT_MAX = 547;  // last QR beat in to last reduced beat out, cap 16, 6(n-1)+26C+41
 
-  // Row sum limit of Tinv, floor(127 / zmax) of the shifted constellation
-  function automatic int zsum_max(input mod_e modulation);
-    case (modulation)
-      MOD_QPSK:  return 127;
-      MOD_QAM16: return 63;
-      MOD_QAM64: return 31;
-      default:   return 15;
-    endcase
-  endfunction
-
   // CONSUMER CACHE RECORDS
   typedef struct packed {
     logic [MAX_LEVELS-1:0][DATA_W-1:0] column;  // R_il / R_ii for i < l, S4.11

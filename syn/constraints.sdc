@@ -39,7 +39,7 @@ set reduction_engine [expr {$design in {tgl_lll_engine tgl_lll_core}}]
 # write-back multiplexers.
 if {$final_reduction} {
   create_clock -name engine_clk -period $clk_period
-  foreach {group delay} {start 105 n 330 zsum 170 r 245 t 190 tinv 190 recip 145} {
+  foreach {group delay} {start 105 n 330 r 245 t 190 tinv 190 recip 145} {
     set_input_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
     set_input_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
   }

@@ -276,7 +276,7 @@ pnr-reset-%:
 LLL_BUDGET_DIR := $(BUILD_DIR)/lll_budgets
 LLL_FINAL_TOP := tgl_lll_final
 LLL_FINAL_INSTANCE := u_final
-LLL_FINAL_INPUTS := start n zsum r t tinv recip
+LLL_FINAL_INPUTS := start n r t tinv recip
 LLL_FINAL_OUTPUTS := done overflow degenerate group_we group_j group_r group_t group_tinv_row
 LLL_FINAL_PIN_LOAD := 0.5065
 LLL_PERIOD = $(shell sed -n 's/^set clk_period \([0-9.]*\)$$/\1/p' $(SDC))

@@ -34,7 +34,7 @@ PNR_TOP_bounds := tgl_bounds
 PNR_PARAMS_bounds :=
 PNR_UTIL_bounds := 40
 PNR_MACROS_bounds :=
-PNR_RESET_OUTPUTS_bounds :=
+PNR_RESET_OUTPUTS_bounds := prep_in.ready prep_out.valid
 
 # Registers with the job table, whose memory is a macro
 PNR_TOP_regs := tgl_regs

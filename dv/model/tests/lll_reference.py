@@ -3,7 +3,8 @@ from reference import rnd, sat, usat
 
 from tgl_model.fixed import recip
 
-LIMIT_BY_MODULATION = [127, 63, 31, 15]
+FINAL_LOW = -131072
+FINAL_HIGH = 131071
 
 
 def inverse_sqrt(v):
@@ -25,7 +26,6 @@ def reciprocal(value):
 def lll(r_in, q_in, d_in, layers, modulation, cap):
     """Element-by-element LLL of the numerics note on nested lists. Returns a dict like lll.reduce."""
     n = 2 * layers
-    limit = LIMIT_BY_MODULATION[modulation]
     r = [list(map(int, row)) for row in r_in]
     q = [list(map(int, row)) for row in q_in]
     d = list(map(int, d_in))
@@ -41,14 +41,12 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
             status["degenerate"] = True
         return 0
 
-    def try_group(j, ks):
+    def try_group(j, ks, final=False):
         mu = {}
         for k in ks:
             value = mu_of(j, k)
             if value:
                 mu[k] = value
-        if not mu:
-            return True
         for k in mu:
             if mu[k] > 127 or mu[k] < -127:
                 return False
@@ -56,7 +54,10 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
         for k in mu:
             for i in range(j + 1):
                 value = r[i][k] - mu[k] * r[i][j]
-                if value > 32767 or value < -32768:
+                if final and i < j:
+                    if value > FINAL_HIGH or value < FINAL_LOW:
+                        return False
+                elif value > 32767 or value < -32768:
                     return False
                 r_new[(i, k)] = value
             for i in range(16):
@@ -64,6 +65,10 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
                 if abs(value) > 127:
                     return False
                 t_new[(i, k)] = value
+        if final:
+            for k in ks:
+                if not -32768 <= r_new.get((j, k), r[j][k]) <= 32767:
+                    return False
         row = []
         for m in range(16):
             value = ti[j][m]
@@ -72,8 +77,6 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
             if abs(value) > 127:
                 return False
             row.append(value)
-        if sum(abs(value) for value in row) > limit:
-            return False
         for (i, k), value in r_new.items():
             r[i][k] = value
         for (i, k), value in t_new.items():
@@ -138,9 +141,10 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
             k = k - 1 if k > 1 else 1
 
     for j in reversed(range(n - 1)):
-        if not try_group(j, list(reversed(range(j + 1, n)))):
+        if not try_group(j, list(reversed(range(j + 1, n))), final=True):
             status["overflow"] = True
             status["skipped"].append(j)
+    r = [[(value + 32768) % 65536 - 32768 for value in row] for row in r]
 
     status.update({"r": r, "q": q, "d": d, "recip": inv, "t": t, "tinv": ti})
     return status

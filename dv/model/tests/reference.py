@@ -171,8 +171,8 @@ def detect(h, sigma2, y, layers, ports, modulation, k, g_mod, four_a2, omega, la
         real, q_real, d, recips, t = reduced["r"], reduced["q"], reduced["d"], reduced["recip"], reduced["t"]
         for level in range(2 * layers):
             row = reduced["tinv"][level]
-            zmin[level] = sum(row[j] * (omega[0] if row[j] > 0 else omega[1]) for j in range(2 * layers))
-            zmax[level] = sum(row[j] * (omega[1] if row[j] > 0 else omega[0]) for j in range(2 * layers))
+            zmin[level] = max(sum(row[j] * (omega[0] if row[j] > 0 else omega[1]) for j in range(2 * layers)), -127)
+            zmax[level] = min(sum(row[j] * (omega[1] if row[j] > 0 else omega[0]) for j in range(2 * layers)), 127)
 
     nr = [[sat(rnd(real[i][l] * recips[i], 13), 16) if i < l else 0 for l in range(16)] for i in range(16)]
     r2 = [usat(rnd(real[l][l] ** 2, 12), 16) for l in range(16)]

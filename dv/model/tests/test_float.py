@@ -3,7 +3,7 @@ import pytest
 
 from tgl_model import channel
 from tgl_model.detector import prepare_batch
-from tgl_model.float_model import (ZSUM, detect_float, exhaustive_ml, lll_float, real_rows, real_upper,
+from tgl_model.float_model import (bounds_float, detect_float, exhaustive_ml, lll_float, real_rows, real_upper,
                                    sorted_mmse_qr)
 
 
@@ -57,8 +57,9 @@ def test_double_precision_reduction_conditions():
         assert np.allclose(reduced["q"].T @ reduced["q"], q.T @ q, atol=1e-9)
         assert np.isclose(np.linalg.norm(reduced["d"]), np.linalg.norm(d))
         assert np.allclose(np.tril(r, -1), 0) and np.all(np.diag(r) >= 0)
-        assert np.abs(tinv).sum(axis=1).max() <= ZSUM[modulation]
-        if reduced["overflow"] or reduced["cap_reached"] or reduced["degenerate"]:
+        zmin, zmax = bounds_float(tinv, modulation)
+        assert zmin.min() >= -127 and zmax.max() <= 127
+        if reduced["cap_reached"] or reduced["degenerate"]:
             flagged += 1
             continue
         for j in range(n):

@@ -170,6 +170,25 @@ def size_holds(r, j, n):
     return all(abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 512 + 2 for k in range(j + 1, n))
 
 
+def size_breaks(reduced, n):
+    """(j, k) of every R entry outside the size tolerance. CAP or DEGENERATE excuses all."""
+    if reduced["cap_reached"] or reduced["degenerate"]:
+        return []
+    r = reduced["r"]
+    return [(j, k) for j in range(n) for k in range(j + 1, n)
+            if abs(int(r[j][k])) > r[j][j] / 2 + r[j][j] / 512 + 2]
+
+
+def lovasz_breaks(reduced, n):
+    """Every k outside the Lovasz tolerance, in codes squared. CAP or DEGENERATE excuses all."""
+    if reduced["cap_reached"] or reduced["degenerate"]:
+        return []
+    r = [[int(v) for v in row] for row in reduced["r"]]
+    return [k for k in range(1, n)
+            if 64 * 3 * r[k - 1][k - 1] ** 2 > 64 * 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2) + r[k - 1][k - 1] ** 2
+            + 64 * 256]
+
+
 def lovasz_due(r, k):
     return 3 * int(r[k - 1][k - 1]) ** 2 > 4 * (int(r[k - 1][k]) ** 2 + int(r[k][k]) ** 2)
 
@@ -192,15 +211,29 @@ def test_unimodular_and_identity_outside(population):
         assert np.abs(t).max() <= 127 and np.abs(tinv).max() <= 127
 
 
-def test_row_sums_and_bounds(population):
+def test_bounds_are_clamped(population):
     for ctx, _, modulation, _, reduced, _ in population:
-        zsum = lll.ZSUM[modulation]
-        assert np.abs(reduced["tinv"]).sum(axis=1).max() <= zsum
-        zmin, zmax = bounds(reduced["tinv"], ctx["layers"], modulation)
-        assert zmin.min() >= -127 and zmax.max() <= 127
-        assert np.all(zmin <= zmax)
         n = 2 * ctx["layers"]
-        assert np.all(zmin[n:] == OMEGA[modulation][0]) and np.all(zmax[n:] == OMEGA[modulation][1])
+        wmin, wmax = OMEGA[modulation]
+        tinv = reduced["tinv"][:n, :n]
+        low = np.where(tinv > 0, tinv * wmin, tinv * wmax).sum(axis=1)
+        high = np.where(tinv > 0, tinv * wmax, tinv * wmin).sum(axis=1)
+        zmin, zmax = bounds(reduced["tinv"], ctx["layers"], modulation)
+        assert np.array_equal(zmin[:n], np.maximum(low, -127)) and np.array_equal(zmax[:n], np.minimum(high, 127))
+        assert np.all(zmin <= zmax)
+        assert np.all(zmin[n:] == wmin) and np.all(zmax[n:] == wmax)
+
+
+def test_clamp_reaches_both_ends():
+    tinv = np.eye(16, dtype=np.int64)
+    tinv[0, :4] = [1, -20, 0, 3]
+    tinv[1, :4] = [0, 1, 127, 0]
+    # Row 0 gives [-188, 172] and row 1 [-896, 1024] at 256-QAM.
+    zmin, zmax = bounds(tinv, 2, 3)
+    assert (zmin[0], zmax[0]) == (-127, 127) and (zmin[1], zmax[1]) == (-127, 127)
+    assert (zmin[2], zmax[2]) == (-7, 8) and (zmin[4], zmax[4]) == (-7, 8)
+    zmin, zmax = bounds(tinv, 2, 0)
+    assert (zmin[0], zmax[0]) == (-20, 4) and (zmin[1], zmax[1]) == (0, 127)
 
 
 def test_upper_triangular_and_untouched_levels(population):
@@ -223,31 +256,45 @@ def test_reduction_never_zeroes_a_row(population):
             assert reduced["r"][i, :n].any() or not real["r"][i, :n].any(), (i, cap)
 
 
+def condition_failures(population, breaks_of):
+    """(layers, cap, OVERFLOW, first breaks) of every run whose R breaks a condition."""
+    failures = []
+    for ctx, _, _, cap, reduced, _ in population:
+        breaks = breaks_of(reduced, 2 * ctx["layers"])
+        if breaks:
+            failures.append((ctx["layers"], cap, reduced["overflow"], breaks[:3]))
+    return failures
+
+
 def test_size_condition(population):
-    checked = 0
-    for ctx, _, _, _, reduced, _ in population:
-        if reduced["overflow"] or reduced["degenerate"]:
-            continue
-        r = reduced["r"].astype(np.int64)
-        n = 2 * ctx["layers"]
-        for j in range(n):
-            for k in range(j + 1, n):
-                assert abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 512 + 2, (j, k, r[j][j], r[j][k])
-        checked += 1
-    assert checked > len(population) // 2
+    failures = condition_failures(population, size_breaks)
+    assert not failures, (len(failures), sum(run[2] for run in failures), failures[:5])
+    assert sum(not run[4]["cap_reached"] for run in population) > len(population) // 2
 
 
 def test_lovasz_condition(population):
-    checked = 0
-    for ctx, _, _, _, reduced, _ in population:
-        if reduced["overflow"] or reduced["cap_reached"] or reduced["degenerate"]:
-            continue
-        r = reduced["r"].astype(np.int64)
-        for k in range(1, 2 * ctx["layers"]):
-            left = 3 * r[k - 1][k - 1] ** 2
-            assert left <= 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2) + r[k - 1][k - 1] ** 2 / 64 + 256
-        checked += 1
+    failures = condition_failures(population, lovasz_breaks)
+    assert not failures, (len(failures), sum(run[2] for run in failures), failures[:5])
+    checked = sum(not (run[4]["cap_reached"] or run[4]["degenerate"]) for run in population)
     assert checked > len(population) // 4
+
+
+def test_condition_checks_fail_where_they_should():
+    r = np.eye(16, dtype=np.int64) * 1000
+    r[0][1] = 505
+    r[2][2] = 500
+    plain = {"r": r, "cap_reached": False, "overflow": False, "degenerate": False}
+    assert size_breaks(plain, 4) == [(0, 1)] and lovasz_breaks(plain, 4) == [2]
+    assert size_breaks(dict(plain, overflow=True), 4) == [(0, 1)]
+    assert lovasz_breaks(dict(plain, overflow=True), 4) == [2]
+    assert size_breaks(dict(plain, degenerate=True), 4) == []
+    assert lovasz_breaks(dict(plain, degenerate=True), 4) == []
+    capped = dict(plain, cap_reached=True)
+    assert size_breaks(capped, 4) == [] and lovasz_breaks(capped, 4) == []
+    r[0][0] = 0
+    assert size_breaks(plain, 4) == [(0, 1)]
+    assert size_breaks(dict(plain, overflow=True), 4) == [(0, 1)]
+    assert size_breaks(dict(plain, degenerate=True), 4) == []
 
 
 def residual_ratios(population, caps):
@@ -400,6 +447,100 @@ def test_overflow_in_final_reduction_keeps_state():
     assert np.array_equal(reduced["r"], real["r"])
     assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
 
+    # mu would be 410. No reduction in these words meets the size condition, and OVERFLOW does not excuse it.
+    assert size_breaks(reduced, 4) == [(0, 2), (1, 3)]
+
+
+def real_upper_form(upper):
+    """A real form from a real upper-triangular code matrix, 1024 on the diagonal past its size."""
+    size = len(upper)
+    r = np.eye(16, dtype=np.int64) * 1024
+    r[:size, :size] = np.array(upper, dtype=np.int64)
+    return {"r": r, "q": np.zeros((16, 32), dtype=np.int64), "d": np.zeros(16, dtype=np.int64),
+            "recip": np.array([recip(int(v), 10, 14, 24) for v in np.diagonal(r)])}
+
+
+def test_final_group_pushes_a_row_past_16_bits():
+    # Group 1 takes R[0][3] to -53600 and group 0 brings it back.
+    real = real_upper_form([[1100, 540, 0, -32000], [0, 800, 0, 32000], [0, 0, 800, 0], [0, 0, 0, 800]])
+    after_loop = lll.reduce(real, 2, 0, 16, final=False)
+    assert after_loop["swaps"] == 0 and not after_loop["overflow"]
+    reduced = lll.reduce(real, 2, 0, 16)
+    assert not reduced["overflow"] and reduced["skipped"] == []
+    assert reduced["t"][1][3] == -40 and reduced["t"][0][3] == 49
+    assert reduced["r"][0][3] == -53600 + 49 * 1100 and reduced["r"][1][3] == 0
+    assert size_breaks(reduced, 4) == [] and lovasz_breaks(reduced, 4) == []
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
+
+
+def test_final_group_leaving_18_bits_is_not_made():
+    # The cap of 0 stops the loop at k = 1. Group 2 would take R[0][3] to -600000.
+    real = real_upper_form([[1000, 0, 30000, 0], [0, 100, 0, 0], [0, 0, 1000, 20000], [0, 0, 0, 1000]])
+    reduced = lll.reduce(real, 2, 0, 0)
+    assert reduced["cap_reached"] and reduced["overflow"] and not reduced["degenerate"]
+    assert reduced["skipped"] == [2]
+    assert reduced["r"][2][3] == 20000 and reduced["t"][2][3] == 0
+    assert reduced["r"][0][2] == 30000 - 30 * 1000 and reduced["t"][0][2] == -30
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 0))
+
+
+def test_zero_diagonal_row_past_16_bits_overflows():
+    # The loop ends DEGENERATE at k = 1. Group 2 takes R[1][3] to -60000 and group 1, with a zero
+    # diagonal, cannot bring it back, so R[1][3] leaves as its low 16 bits.
+    real = real_upper_form([[1000, 0, 0, 0], [0, 0, 3000, 0], [0, 0, 1000, 20000], [0, 0, 0, 1000]])
+    reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["degenerate"] and reduced["overflow"] and not reduced["cap_reached"]
+    assert reduced["swaps"] == 0 and reduced["skipped"] == [1]
+    assert reduced["r"][1][3] == -60000 + 65536 and reduced["r"][2][3] == 0 and reduced["t"][2][3] == -20
+    assert size_breaks(reduced, 4) == [] and lovasz_breaks(reduced, 4) == []
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
+
+
+# Only the final size reduction sees the zero diagonal of row 0. Group 2 takes R[0][4] to -60000.
+ZERO_ROW_UPPER = [[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0], [0, 0, 0, 1000, 0, 0],
+                  [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 1000]]
+
+
+def test_zero_diagonal_group_sets_both_flags():
+    real = real_upper_form(ZERO_ROW_UPPER)
+    after_loop = lll.reduce(real, 3, 0, 16, final=False)
+    assert not after_loop["degenerate"] and not after_loop["overflow"] and after_loop["swaps"] == 0
+    reduced = lll.reduce(real, 3, 0, 16)
+    assert reduced["degenerate"] and reduced["overflow"] and reduced["skipped"] == [0]
+    assert reduced["r"][0][4] == -60000 + 65536 and reduced["t"][2][4] == -20
+    assert size_breaks(reduced, 6) == [] and lovasz_breaks(reduced, 6) == []
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
+
+
+def wide_row_context():
+    return prepare_batch([channel.wide_row_channel()], [channel.WIDE_ROW_SIGMA2], [8], [8])[0]
+
+
+def widest_final_row(real, layers, modulation, cap):
+    """The largest |R| above the diagonal after each final group, replayed on the model's state."""
+    after_loop = lll.reduce(real, layers, modulation, cap, final=False)
+    state = lll._State(after_loop, layers, modulation)
+    state.t = [[int(v) for v in row] for row in after_loop["t"]]
+    state.tinv = [[int(v) for v in row] for row in after_loop["tinv"]]
+    widest = 0
+    for j in range(2 * layers - 2, -1, -1):
+        assert state.final_group(j)
+        widest = max(widest, max(abs(state.r[i][k]) for i in range(16) for k in range(i + 1, 16)))
+    return widest
+
+
+@pytest.mark.parametrize("modulation", [0, 1, 2, 3])
+def test_wide_row_channel_meets_both_conditions(modulation):
+    ctx = wide_row_context()
+    real = prep.real_form(ctx)
+    reduced = lll.reduce(real, 8, modulation, 16)
+    assert reduced["swaps"] == 16 and not reduced["cap_reached"]
+    assert not reduced["overflow"] and not reduced["degenerate"] and reduced["skipped"] == []
+    assert size_breaks(reduced, 16) == [] and lovasz_breaks(reduced, 16) == []
+    assert widest_final_row(real, 8, modulation, 16) > 32767
+    assert np.abs(reduced["tinv"]).sum(axis=1).max() > 15
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 8, modulation, 16))
+
 
 def test_zero_diagonal_in_the_loop_sets_degenerate_and_goes_on():
     real = complex_real_form(np.array([[0, 500 + 300j, 0], [0, 3000, 1400], [0, 0, 500]]))
@@ -425,10 +566,15 @@ def test_zero_diagonal_with_zero_row_is_not_degenerate():
     assert not reduced["degenerate"] and not reduced["overflow"] and reduced["swaps"] == 0
 
 
-def test_row_sum_overflow_only_for_small_limit():
+def test_row_sum_does_not_limit_the_reduction():
     real = complex_real_form(np.array([[1000, 20000], [0, 3000]]))
-    assert lll.reduce(real, 2, 0, 16)["overflow"] is False
-    assert lll.reduce(real, 2, 3, 16)["overflow"] is True
+    results = [lll.reduce(real, 2, modulation, 16) for modulation in range(4)]
+    assert all(not reduced["overflow"] for reduced in results)
+    assert np.abs(results[0]["tinv"]).sum(axis=1).max() == 21
+    for reduced in results[1:]:
+        assert same_state(reduced, results[0])
+    zmin, zmax = bounds(results[3]["tinv"], 2, 3)
+    assert zmin.min() == -127 and zmax.max() == 127
 
 
 def test_overflow_channel():

@@ -44,7 +44,6 @@ def real_rows(qh):
 
 # LATTICE REDUCTION
 
-ZSUM = {0: 127, 1: 63, 2: 31, 3: 15}
 T_MAX = 127
 RHO2_MIN = 2.0 ** -10
 
@@ -52,9 +51,8 @@ RHO2_MIN = 2.0 ** -10
 def lll_float(r, q, d, modulation, cap):
     """LLL with delta = 3/4 on the real R (n x n), rotating Q (n x 2P) and d (n), in double precision.
 
-    The loop, the final size reduction in groups, the cap and the integer limits on mu, T and the
-    rows of Tinv are those of the bit-true reduction. R, Q and d have no word limit here, so a swap
-    never overflows.
+    The loop, the final size reduction in groups, the cap and the integer limits on mu, T and Tinv
+    are those of the bit-true reduction. R, Q and d have no word limit here, so a swap never overflows.
     """
     r = np.array(r, dtype=float)
     q = np.array(q, dtype=float)
@@ -62,7 +60,6 @@ def lll_float(r, q, d, modulation, cap):
     n = r.shape[0]
     t = np.eye(n, dtype=np.int64)
     tinv = np.eye(n, dtype=np.int64)
-    zsum = ZSUM[modulation]
     status = {"swaps": 0, "cap_reached": False, "overflow": False, "degenerate": False}
 
     def size_reduce(j, columns):
@@ -80,7 +77,7 @@ def lll_float(r, q, d, modulation, cap):
         new_row = tinv[j] + sum(mu * tinv[k] for k, mu in mus.items())
         if any(np.abs(column).max() > T_MAX for column in new_t.values()):
             return False
-        if np.abs(new_row).max() > T_MAX or np.abs(new_row).sum() > zsum:
+        if np.abs(new_row).max() > T_MAX:
             return False
         for k, mu in mus.items():
             r[:j + 1, k] -= mu * r[:j + 1, j]
@@ -132,7 +129,7 @@ def bounds_float(tinv, modulation):
     positive = tinv > 0
     zmin = np.where(positive, tinv * wmin, tinv * wmax).sum(axis=1)
     zmax = np.where(positive, tinv * wmax, tinv * wmin).sum(axis=1)
-    return zmin, zmax
+    return np.maximum(zmin, -T_MAX), np.minimum(zmax, T_MAX)
 
 
 # TREE SEARCH

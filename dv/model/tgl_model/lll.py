@@ -12,7 +12,8 @@ INVSQRT_W = 24
 INVSQRT_ITER = 20
 GIVENS_FRAC = 14
 GIVENS_HALF = 1 << (GIVENS_FRAC - 1)
-ZSUM = {0: 127, 1: 63, 2: 31, 3: 15}
+R_W = 16
+FINAL_R_W = 18  # R above the diagonal during the final size reduction
 
 
 def invsqrt(v):
@@ -49,14 +50,21 @@ def _givens(cg, sg, x, y):
     return _sat16(_round_givens(cg * x + sg * y)), _sat16(_round_givens(sg * x - cg * y))
 
 
+def _fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
 def _r_fits(value):
-    return -(1 << 15) <= value < (1 << 15)
+    return _fits(value, R_W)
+
+
+def _low_bits(value):
+    return ((value + (1 << (R_W - 1))) & ((1 << R_W) - 1)) - (1 << (R_W - 1))
 
 
 class _State:
     def __init__(self, real, layers, modulation):
         self.n = 2 * int(layers)
-        self.zsum = ZSUM[int(modulation)]
         self.r = [[int(v) for v in row] for row in real["r"]]
         self.q = [[int(v) for v in row] for row in real["q"]]
         self.d = [int(v) for v in real["d"]]
@@ -69,24 +77,60 @@ class _State:
     # SIZE REDUCTION
 
     def size_reduce_group(self, j, columns):
-        """Reduce every column of columns by column j with mu taken from the R on entry.
+        """Reduce every column of columns by column j with mu taken from the R on entry (the loop's step).
 
-        Returns False, changing nothing, when any written entry or the row sum of Tinv[j] overflows.
-        A zero R[j][j] gives mu = 0 and marks the state degenerate when a column still has R[j][k].
+        Returns False, changing nothing, when mu or any written entry overflows. A zero R[j][j] gives
+        mu = 0 and marks the state degenerate when a column still has R[j][k].
         """
-        row = self.r[j]
-        if row[j] == 0:
-            if any(row[k] != 0 for k in columns):
-                self.degenerate = True
-            return True
-        scale = self.recip[j]
-        mus = [(k, (row[k] * scale + MU_HALF) >> MU_FRAC) for k in columns]
-        mus = [(k, mu) for k, mu in mus if mu != 0]
+        mus = self._mus(j, columns)
         if not mus:
             return True
         if any(abs(mu) > MU_MAX for _, mu in mus):
             return False
+        new_r, new_t, new_tinv = self._updates(j, mus)
+        if any(not _r_fits(v) for column in new_r for v in column):
+            return False
+        if not self._integers_fit(new_t, new_tinv):
+            return False
+        self._commit(j, mus, new_r, new_t, new_tinv)
+        return True
 
+    def final_group(self, j):
+        """Group j of the final size reduction, on R held in FINAL_R_W bits above the diagonal.
+
+        Returns False, changing nothing, when some mu, a new entry of a row above j, the row j after the
+        group, or a new T or Tinv entry overflows. Row j is checked for every group, though only a zero
+        R[j][j] can leave it out of R_W bits.
+        """
+        columns = list(range(j + 1, self.n))
+        mus = self._mus(j, columns)
+        if any(abs(mu) > MU_MAX for _, mu in mus):
+            return False
+        new_r, new_t, new_tinv = self._updates(j, mus)
+        if any(not _fits(v, FINAL_R_W) for column in new_r for v in column[:j]):
+            return False
+        row_j = {k: self.r[j][k] for k in columns}
+        for (k, _), column in zip(mus, new_r):
+            row_j[k] = column[j]
+        if any(not _r_fits(v) for v in row_j.values()):
+            return False
+        if not self._integers_fit(new_t, new_tinv):
+            return False
+        self._commit(j, mus, new_r, new_t, new_tinv)
+        return True
+
+    def _mus(self, j, columns):
+        """The nonzero (k, mu) of a group from the R on entry."""
+        row = self.r[j]
+        if row[j] == 0:
+            if any(row[k] != 0 for k in columns):
+                self.degenerate = True
+            return []
+        scale = self.recip[j]
+        mus = [(k, (row[k] * scale + MU_HALF) >> MU_FRAC) for k in columns]
+        return [(k, mu) for k, mu in mus if mu != 0]
+
+    def _updates(self, j, mus):
         new_r = [[self.r[i][k] - mu * self.r[i][j] for i in range(j + 1)] for k, mu in mus]
         new_t = [[self.t[i][k] - mu * self.t[i][j] for i in range(MAX_LEVELS)] for k, mu in mus]
         new_tinv = list(self.tinv[j])
@@ -94,20 +138,19 @@ class _State:
             source = self.tinv[k]
             for m in range(MAX_LEVELS):
                 new_tinv[m] += mu * source[m]
-        if any(not _r_fits(v) for column in new_r for v in column):
-            return False
-        if any(abs(v) > T_MAX for column in new_t for v in column):
-            return False
-        if any(abs(v) > T_MAX for v in new_tinv) or sum(abs(v) for v in new_tinv) > self.zsum:
-            return False
+        return new_r, new_t, new_tinv
 
+    @staticmethod
+    def _integers_fit(new_t, new_tinv):
+        return all(abs(v) <= T_MAX for column in new_t for v in column) and all(abs(v) <= T_MAX for v in new_tinv)
+
+    def _commit(self, j, mus, new_r, new_t, new_tinv):
         for (k, _), r_column, t_column in zip(mus, new_r, new_t):
             for i in range(j + 1):
                 self.r[i][k] = r_column[i]
             for i in range(MAX_LEVELS):
                 self.t[i][k] = t_column[i]
         self.tinv[j] = new_tinv
-        return True
 
     # SWAP
 
@@ -156,7 +199,8 @@ def reduce(real, layers, modulation, cap, final=True):
     Returns r, q, d, recip, t, tinv as int64 arrays, the status (swaps, cap_reached, overflow,
     degenerate), iterations (passes of the loop, the one that ends it included), rotations, the
     (k, cg, sg) of every swap in order, and skipped, the final size reduction groups j that were
-    not made because they overflow, highest first. With final False the state is that after the loop.
+    not made because they overflow, highest first. R is given as the low 16 bits of every entry.
+    With final False the state is that after the loop.
     """
     state = _State(real, layers, modulation)
     n = state.n
@@ -193,9 +237,10 @@ def reduce(real, layers, modulation, cap, final=True):
     # FINAL SIZE REDUCTION
     skipped = []
     for j in range(n - 2 if final else -1, -1, -1):
-        if not state.size_reduce_group(j, list(range(j + 1, n))):
+        if not state.final_group(j):
             overflow = True
             skipped.append(j)
+    state.r = [[_low_bits(v) for v in row] for row in state.r]
 
     return {"r": np.array(state.r, dtype=np.int64), "q": np.array(state.q, dtype=np.int64),
             "d": np.array(state.d, dtype=np.int64), "recip": np.array(state.recip, dtype=np.int64),

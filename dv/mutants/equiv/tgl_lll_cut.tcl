@@ -17,10 +17,10 @@ yosys flatten
 # test, the overflow terms, the singular flag and the saturation of a rotated row. A free input takes
 # any value the arithmetic could produce, so a property proved with it holds for the loop. The two
 # copies of a miter share the inputs, which is exact until their control first differs, and the
-# miter proves that it never does. The combinational rho^2 and T sum are not cut themselves,
-# because the process that computes them also reads them.
+# miter proves that it never does. The combinational rho^2 is not cut itself, because the process
+# that computes it also reads it.
 yosys cd tgl_lll_loop
-foreach wire {s5_mu_zero s5_range_over s5_abs_part s5_singular s5_a2 s5_c2 s5_b3 x2_saturates} {
+foreach wire {s5_mu_zero s5_range_over s5_singular s5_a2 s5_c2 s5_b3 x2_saturates} {
   yosys rename $wire cut_$wire
 }
 yosys expose -input w:cut_*

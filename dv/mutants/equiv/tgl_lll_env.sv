@@ -8,7 +8,6 @@ module tgl_lll_env
     input  logic               start,
     input  logic [COUNT_W-1:0] n,
     input  logic [  CAP_W-1:0] cap,
-    input  logic [ ZSUM_W-1:0] zsum,
     input  logic [        1:0] state,   // of the original copy
     output logic               settled  // out of the first reset
 );
@@ -38,19 +37,17 @@ module tgl_lll_env
   logic               running;
   logic [COUNT_W-1:0] n_q;
   logic [  CAP_W-1:0] cap_q;
-  logic [ ZSUM_W-1:0] zsum_q;
 
   assign running = state == LOOP_RUN || state == LOOP_SWAP;
 
   always_ff @(posedge clk) begin
-    n_q    <= n;
-    cap_q  <= cap;
-    zsum_q <= zsum;
+    n_q   <= n;
+    cap_q <= cap;
   end
 
   always_comb assume (!start || !running);
 
-  always_comb assume (step == '0 || !running || (n == n_q && cap == cap_q && zsum == zsum_q));
+  always_comb assume (step == '0 || !running || (n == n_q && cap == cap_q));
 
   always_comb assume (n <= COUNT_W'(DIM));
 

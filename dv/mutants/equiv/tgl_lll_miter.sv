@@ -2,27 +2,22 @@
 module tgl_lll_miter
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
-#(
-    localparam int ABS_GROUPS = 4,
-    localparam int ABS_PART_W = T_W + 1
-) (
+(
     input logic               clk,
     input logic               reset,
     input logic               start,
     input logic [COUNT_W-1:0] n,
     input logic [  CAP_W-1:0] cap,
-    input logic [ ZSUM_W-1:0] zsum,
     input logic               log_ready,
 
     // CUT RESULTS
-    input logic                             mu_zero,
-    input logic                             range_over,
-    input logic [ABS_GROUPS*ABS_PART_W-1:0] abs_part,
-    input logic                             singular,
-    input logic [             SQUARE_W-1:0] a2,
-    input logic [             SQUARE_W-1:0] c2,
-    input logic [             SQUARE_W+1:0] b3,
-    input logic                             saturates
+    input logic                mu_zero,
+    input logic                range_over,
+    input logic                singular,
+    input logic [SQUARE_W-1:0] a2,
+    input logic [SQUARE_W-1:0] c2,
+    input logic [SQUARE_W+1:0] b3,
+    input logic                saturates
 );
 
   // COPIES
@@ -59,11 +54,9 @@ module tgl_lll_miter
       .start            (start),
       .n                (n),
       .cap              (cap),
-      .zsum             (zsum),
       .log_ready        (log_ready),
       .cut_s5_mu_zero   (mu_zero),
       .cut_s5_range_over(range_over),
-      .cut_s5_abs_part  (abs_part),
       .cut_s5_singular  (singular),
       .cut_s5_a2        (a2),
       .cut_s5_c2        (c2),
@@ -91,11 +84,9 @@ module tgl_lll_miter
       .start            (start),
       .n                (n),
       .cap              (cap),
-      .zsum             (zsum),
       .log_ready        (log_ready),
       .cut_s5_mu_zero   (mu_zero),
       .cut_s5_range_over(range_over),
-      .cut_s5_abs_part  (abs_part),
       .cut_s5_singular  (singular),
       .cut_s5_a2        (a2),
       .cut_s5_c2        (c2),
@@ -125,7 +116,6 @@ module tgl_lll_miter
       .start  (start),
       .n      (n),
       .cap    (cap),
-      .zsum   (zsum),
       .state  (gold_state),
       .settled(settled)
   );

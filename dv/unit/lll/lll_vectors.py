@@ -5,8 +5,10 @@ import sys
 import numpy as np
 
 from tgl_model import channel, lll, prep
-from tgl_model.constants import MAX_LAYERS, MAX_LEVELS, MAX_PORTS, QAM16, QAM64, QAM256, QPSK
+from tgl_model.constants import (MAX_LAYERS, MAX_LEVELS, MAX_PORTS, QAM16, QAM64, QAM256, QPSK, RECIP_FRAC, RECIP_W,
+                                 R_FRAC)
 from tgl_model.detector import prepare_batch
+from tgl_model.fixed import recip
 from tgl_model.ingress import pack_perm
 from tgl_model.pack import complex_word, hex_word, mat_hdr, pack_words
 
@@ -21,6 +23,11 @@ WORST_DRAWS = 96  # cap-heavy channels searched for the longest latency
 WORST_CONTEXTS = 4
 GRID_ROUNDS = 3
 SIGMA_PART_FRAC = 20
+
+# Only the final size reduction sees the zero diagonal of row 0. Group 2 takes R[0][4] to -60000, so
+# group 0 overflows on its own row and sets DEGENERATE too, and R[0][4] leaves as its low 16 bits.
+ZERO_ROW_UPPER = [[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0], [0, 0, 0, 1000, 0, 0],
+                  [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 1000]]
 
 PHASES = ("random", "interval", "back_to_back", "hard_reset", "datapath_reset")
 TIMING_FIELDS = ("levels", "passes", "first_swaps", "later_swaps", "waits", "saturated", "skipped")
@@ -40,6 +47,10 @@ def unimodular(rng, layers, steps, reach):
 
 
 def draw_channel(rng, kind, layers, ports):
+    if kind == "wide_row":
+        return channel.wide_row_channel()
+    if kind == "overflow":
+        return channel.pad_channel(*channel.quantize(channel.overflow_channel(rng, ports, layers)))
     h = channel.rayleigh(rng, ports, layers)
     if kind == "heavy":
         h = h @ unimodular(rng, layers, 8, 2)
@@ -60,9 +71,9 @@ def draw_channel(rng, kind, layers, ports):
 
 # CONTEXTS
 
-def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=None):
+def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=None, upper=None):
     return {"kind": kind, "layers": layers, "ports": ports, "modulation": modulation, "sigma2": sigma2,
-            "cap": cap, "want": want, "displacement": displacement}
+            "cap": cap, "want": want, "displacement": displacement, "upper": upper}
 
 
 def meets(want, reduced, events):
@@ -154,6 +165,14 @@ def build(rng, specs):
             if item["displacement"] is not None:
                 real["d"] = np.array([item["displacement"] * (1 if n % 3 else -1) for n in range(16)],
                                      dtype=np.int64)
+            # A given R replaces the array's, so R no longer matches the channel. Use it only where the
+            # reduction overflows, because the monitor then leaves out the check against the channel.
+            if item["upper"] is not None:
+                size = len(item["upper"])
+                real["r"] = np.array(real["r"], dtype=np.int64)
+                real["r"][:size, :size] = np.array(item["upper"], dtype=np.int64)
+                real["recip"] = np.array([recip(int(v), R_FRAC, RECIP_FRAC, RECIP_W) for v in np.diagonal(real["r"])],
+                                         dtype=np.int64)
             reduced = lll.reduce(real, item["layers"], item["modulation"], item["cap"])
             events = latency_events(loop_passes(real, item["layers"], item["modulation"], item["cap"]), reduced,
                                     item["layers"])
@@ -216,10 +235,15 @@ def plan(rng):
     for layers, ports, modulation, cap in ((3, 5, QAM16, 1), (4, 4, QAM64, 2), (6, 12, QPSK, 1), (8, 16, QAM16, 3)):
         phases["random"].append(spec("zero_column", layers, ports, modulation, 0, cap, "cap_degenerate"))
 
-    # overflow of the row sum limit or of an entry
+    # a final size reduction that holds rows above 16 bits, at every modulation
+    for modulation in (QPSK, QAM16, QAM64, QAM256):
+        phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16))
+
+    # overflow of an entry or of mu, and of a row with a zero diagonal in the final size reduction
+    phases["random"].append(spec("rayleigh", 3, 6, QAM16, 16, 16, "overflow", upper=ZERO_ROW_UPPER))
     phases["random"] += [spec("heavy", 8, 16, QAM256, 16, 16, "overflow"),
                          spec("heavy", 8, 16, QAM64, 16, 255, "overflow"),
-                         spec("heavy", 6, 12, QAM256, 0, 1, "overflow"),
+                         spec("overflow", 6, 12, QAM256, 0, 1, "overflow"),
                          spec("heavy", 8, 16, QPSK, 16, 255, "overflow"),
                          spec("heavy", 4, 16, QAM16, 16, 16, "overflow"),
                          spec("heavy", 8, 16, QAM64, 16, 16, "overflow", displacement=31000),
@@ -228,15 +252,16 @@ def plan(rng):
     phases["random"] = [phases["random"][n] for n in order]
 
     # The latency and the interval are measured on the contexts that run the loop longest. The interval
-    # phase also holds loops that end on a saturating swap and final groups that overflow, so that their
-    # latency is checked like every other.
+    # phase also holds loops that end on a saturating swap, final groups that overflow and a final size
+    # reduction that holds rows above 16 bits, so that their latency is checked like every other.
     for name in ("interval", "back_to_back"):
         phases[name] = [spec("heavy", 8, 16, int(rng.integers(0, 2)), 16, 16, "slow") for _ in range(SLOW_CONTEXTS)]
         phases[name] += random_specs(rng, 8)
     phases["interval"] += [spec("heavy", 8, 16, QAM64, 16, 16, "saturated", displacement=31000),
                            spec("heavy", 5, 10, QPSK, 164, 16, "saturated", displacement=29000),
                            spec("heavy", 8, 16, QAM256, 16, 16, "skipped"),
-                           spec("heavy", 8, 16, QAM64, 16, 255, "skipped")]
+                           spec("heavy", 8, 16, QAM64, 16, 255, "skipped"),
+                           spec("wide_row", 8, 8, QAM256, channel.WIDE_ROW_SIGMA2, 16)]
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
