@@ -327,15 +327,39 @@ The pipeline's ready is low in the cycle after each RE it takes, and the issue i
 
 Egress takes detection results from its result buffer and rescored results from a queue in ``tgl_iter``, and serves whichever holds the next job's slot. Rescored REs return no credit, since they never took one.
 
+Reset
+-----
+
+``tgl_top`` registers ``rst_n`` once for each unit, in a reset register of the unit's own (``tgl_reset_reg``), and the unit takes that register as its reset. All units therefore leave reset together, one cycle after ``rst_n`` rises. The registers are marked ``keep``, because synthesis would otherwise join the equal copies into one.
+
+No unit reads the port, so the readies, the valids and ``irq`` that the block drives are ANDed with ``rst_n`` itself at the ports. This keeps the port behaviour of the interface specification (Resets). The valids and readies that come in reach the units unmasked. Masking them would drop a held valid in the first cycle of ``rst_n`` under a unit that is not yet in reset, which breaks the stream rules at the unit and fires the ingress checker. A unit can therefore take a beat or a write in that cycle that the port did not give, and every unit is reset at the end of the next cycle, so nothing of it remains.
+
+The reset is timed in three parts:
+
+* The port reaches only the reset registers and the handshake gates, so the synthesis of the whole design gives ``rst_n`` the delays of the data inputs. The path to a reset register has no logic, so its wire can take the 70 % of the period that the input delay leaves. The gated handshakes are paths between ports, or from a port into a unit, like the handshakes themselves.
+* A reset register drives its own unit alone and is meant to sit at that unit's reset pin. Each unit's layout takes its reset at its pin at 30 % of the period, as for any input.
+* Inside a unit the reset is a net to every register, which the router buffers. ``make synth`` times it within the clock from each reset register.
+
+The synthesis of the whole design is flat and has no unit pins, so ``make synth`` checks the 30 % share where the net of each reset register ends instead. It follows the net through buffers and inverters to the first other cells, which lie inside the unit, and fails if the latest arrival there is later than 30 % of the period. A net that meets the share at its ends meets it at the unit's pin, which lies before them. Where a unit first combines the reset with its datapath reset, the net ends at that gate. The net of the QR array ends at the AND of the datapath reset in ``tgl_top``, and the wire behind that AND is checked only within the clock. The arrivals rest on the wire estimate of synthesis, and the distance from a reset register to its unit is set by a layout of the top level, which no row provides.
+
+``make synth-full`` met the clock with 39 ps to spare by the estimate, and its ``reset.rpt`` gives these figures under ideal clocks:
+
+* The worst path from a reset register has 935.6 ps of slack. It runs from the register of ingress through channel ingress and the ``advance`` of its job table client to a window slot of the job table.
+* The latest arrival at the end of a reset net is 317.1 ps (ingress, 28 ends), against the budget of 813.8 ps. The register unit follows with 281.2 ps at 434 ends and the tree search with 210.3 ps at 225 ends, and every other net ends at one to three gates by 108.4 ps.
+
+The net of the register unit ends latest in the two other builds, at 642.9 ps (397 ends, ``make synth-nolr``) and 455.5 ps (399 ends, ``make synth-noiter``), which met the clock with 89 ps and 47 ps to spare. Its arrival moves by hundreds of picoseconds between builds of nearly the same logic, so it is the one to watch.
+
 Soft reset
 ----------
 
-A soft reset runs through drain, reset and flush phases (interface specification, Resets). The datapath units take the reset from ``tgl_ctl_if``. The QR array has no datapath reset port, so its reset input is the AND of ``rst_n`` and the datapath reset.
+A soft reset runs through drain, reset and flush phases (interface specification, Resets). The datapath units take the reset from ``tgl_ctl_if``. The QR array has no datapath reset port, so its reset input is the AND of its reset register and the datapath reset.
 
 Synthesis
 ---------
 
 ``make synth`` synthesizes each shipped build whole at the slow corner. The sign-off rule is the layout estimate of synthesis (wires, clock tree, port buffers) with every register-to-register path lengthened by 5 % of the period, at the unrelaxed clock of 2,713 ps. The slack under ideal clocks before repair is reported and not gated. Synthesis trades spare time for area, so the margin of the estimate stays small by its own choice.
+
+Every port has a minimum and a maximum delay in this synthesis, ``rst_n`` included (see Reset). The target fails if a port that a path reaches has no timed path (``ports.rpt`` lists such ports), if a path from a reset register is untimed, or if a reset net misses its share of the period (``reset.rpt``).
 
 The release runs in the README are of commit 56e61b3, whose RTL is that of release 1.0. Their latest paths lay in the gain scaling of the rotation unit (full and nolr) and in a CORDIC stage of internal unit 0 of the QR array (noiter). With the register stages of the QR array (``make synth-full`` and ``make synth-noiter`` at dc392ea), the latest paths lie in CORDIC stages of internal units 10 and 11, from a registered direction into a stage (full) and from a stage into the state register (noiter). The noiter build had missed the clock by 173 ps at 7a74aaf, in two runs with the same result, on the path from the scaled candidate metrics of the LLR unit through the pair difference, rounding and clamp to ``pair_llr``. Commit 83a0e06 split the pair differences at the clamp bit and moved the clamp after the slot selection, bit-exact and with the same latency, and the build then met the clock with 35 ps to spare.
 
@@ -633,7 +657,7 @@ Other paths still cross ingress or egress without a flop on their way into the r
 * the ``advance`` of every job table client, which channel ingress and egress form from the s_ch and m_llr handshakes, and RE ingress from the table's valid and the room of the iterative pass
 * the ``re_out`` and ``job_done`` events of egress, from the m_llr handshake
 
-They are timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds them whole. ``tgl_top`` holds no logic of its own beyond the AND of the datapath reset, so it has no row.
+They are timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds them whole. Their ``rst_n`` term comes from the unit's reset register, and the port reset enters them only through the handshake gates of ``tgl_top`` (see Reset). ``tgl_top`` holds only the reset registers, those gates and the AND of the datapath reset, so it has no row.
 
 The layouts of ingress, egress and the register unit passed on this RTL at 14c1620 (``make pnr-ingress``, ``make pnr-egress`` and ``make pnr-regs``, with the four ingress sides by their own rows). None of the worst paths that the layout check reports runs through the new registers. The worst setup path of ``tgl_ingress`` at WC (166 ps) runs from ``rst_n`` to ``job_ch.advance`` without a flop, and that of egress (311 ps) from ``ctl.drain_req`` to ``rescored.ready``. A timing query run by hand on the same routed designs, and not by a make target, gave these worst slacks on the new paths:
 

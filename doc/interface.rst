@@ -144,7 +144,7 @@ STATUS
 
     The wait code reports on the oldest job in the table. While that job still has input to take, the code names what it waits on, or is 0 when it waits on none of them. When the oldest job waits on s_ch, or on a context for one of its matrices, that code is given ahead of a wait on s_re. Once it has taken all its input, the code is 5 while ``m_llr`` holds a beat that is not taken, and 0 otherwise. A rescore job reads 5 as well while it still has a priori LLRs to take and ``m_llr`` holds a beat, unless it waits on ``s_apr``, because its a priori beats are then stopped only by the held output. The tail of an ``s_apr`` packet that ended late is dropped before the next job's beats, so a rescore job waits on ``s_apr`` (3) while the dropped beats are awaited. A detect job has taken all its input once its last matrix has been received and its last RE admitted to detection, and a rescore job once the a priori LLRs of its last RE have been taken (or replaced by erasures after an early ``tlast``).
 
-    A read returns the wait code of the cycle before its AR handshake (the cycle in which ``ARVALID`` and ``ARREADY`` are both high), and the other fields as they stand in the handshake cycle. The code of a cycle follows from the state of the units and from ``TVALID`` and ``TREADY`` of the streams in that cycle. A job waits on a stream in a cycle in which that stream's TREADY is high and its TVALID low. While draining, every TREADY is low, and the code takes s_ch and s_re as idle and s_apr by its TVALID alone. The code is 0 for a cycle in which ``rst_n`` is low or the datapath is in soft reset (phase 2). The wait states reach the register file from registers in ingress and egress, and the read data register samples the code without a further register, so those registers add no delay to a read.
+    A read returns the wait code of the cycle before its AR handshake (the cycle in which ``ARVALID`` and ``ARREADY`` are both high), and the other fields as they stand in the handshake cycle. The code of a cycle follows from the state of the units and from ``TVALID`` and ``TREADY`` of the streams in that cycle. A job waits on a stream in a cycle in which that stream's TREADY is high and its TVALID low. While draining, every TREADY is low, and the code takes s_ch and s_re as idle and s_apr by its TVALID alone. The code is 0 for a cycle in which the block is in reset (``rst_n`` low in that cycle or in the one before) or the datapath is in soft reset (phase 2). The wait states reach the register file from registers in ingress and egress, and the read data register samples the code without a further register, so those registers add no delay to a read.
 
 ERROR
     ``[0]`` DESC_INVALID, ``[1]`` TABLE_FULL, ``[2]`` PUSH_BLOCKED, ``[3]`` RE_EARLY_LAST, ``[4]`` RE_LATE_LAST, ``[5]`` CH_EARLY_LAST, ``[6]`` CH_LATE_LAST, ``[7]`` APR_EARLY_LAST, ``[8]`` APR_LATE_LAST, ``[9]`` LLL_CAP, ``[10]`` LLL_OVERFLOW, ``[11]`` LLL_DEGENERATE. A bit is set by its event and cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
@@ -206,7 +206,7 @@ A noise variance of zero is valid. It gives no regularization and the saturated 
 Resets
 ------
 
-``rst_n`` resets the whole block and is synchronous. It must be held low for at least two cycles. In every cycle in which it is low, every ``tready`` and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are low, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low, because these outputs are gated with ``rst_n``. No transfer therefore takes place while ``rst_n`` is low. The block accepts transfers from the first cycle after ``rst_n`` is high again. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
+``rst_n`` resets the whole block and is synchronous. It must be held low for at least two cycles. The block registers ``rst_n`` once, so the logic behind the ports leaves reset one cycle after ``rst_n`` is high again. If ``rst_n`` is high from cycle ``n`` on, the block accepts transfers from cycle ``n + 1``. In every cycle in which ``rst_n`` is low, and in cycle ``n``, every ``tready``, the AXI4-Lite ``awready``, ``wready`` and ``arready``, and ``m_llr_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. These outputs are gated with ``rst_n`` itself, so no transfer takes place while ``rst_n`` is low. A beat that a source keeps presenting through ``rst_n`` is not dropped: the block takes it after the reset as the next beat of its stream, in the job that the host pushes after the reset.
 
 Soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It resets the datapath, the job table and the valid bits of the candidate window, and keeps the configuration registers (the job shadows, the interrupt enables, ``CTX_ADDR``), ``ERROR``, ``EVENT`` and the counters. It runs in three phases that STATUS shows:
 

@@ -70,4 +70,5 @@ rtl/tgl_ingress_apr.sv
 rtl/tgl_iter_rescore.sv
 rtl/tgl_iter.sv
 rtl/tgl_egress.sv
+rtl/tgl_reset_reg.sv
 rtl/tgl_top.sv

@@ -66,6 +66,34 @@ module tgl_top
   localparam int CLIENT_RE = 1;
   localparam int CLIENT_EGRESS = 2;
 
+  // PORT HANDSHAKES
+  // The units leave reset a cycle after rst_n, so the readies, valids and irq that the block drives are
+  // gated with rst_n itself, and no transfer takes place at the ports while rst_n is low. The incoming
+  // valids and readies reach the units as they are, because masking them would drop a held valid under
+  // a unit that is not yet in reset. A unit can then take a beat in the first cycle of rst_n that the
+  // port did not give, and every unit is reset at the end of the next cycle.
+  logic unit_awready;
+  logic unit_wready;
+  logic unit_bvalid;
+  logic unit_arready;
+  logic unit_rvalid;
+  logic unit_irq;
+  logic unit_ch_tready;
+  logic unit_re_tready;
+  logic unit_apr_tready;
+  logic unit_llr_tvalid;
+
+  assign s_axil_awready = unit_awready && rst_n;
+  assign s_axil_wready = unit_wready && rst_n;
+  assign s_axil_bvalid = unit_bvalid && rst_n;
+  assign s_axil_arready = unit_arready && rst_n;
+  assign s_axil_rvalid = unit_rvalid && rst_n;
+  assign irq = unit_irq && rst_n;
+  assign s_ch_tready = unit_ch_tready && rst_n;
+  assign s_re_tready = unit_re_tready && rst_n;
+  assign s_apr_tready = unit_apr_tready && rst_n;
+  assign m_llr_tvalid = unit_llr_tvalid && rst_n;
+
   // UNIT CONNECTIONS
   tgl_job_if job[JOB_CLIENTS] ();
   tgl_ctl_if ctl ();
@@ -91,6 +119,14 @@ module tgl_top
   tgl_iter_res_if rescored ();
 
   // REGISTERS AND JOB TABLE
+  logic regs_rst_n;
+
+  tgl_reset_reg u_regs_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(regs_rst_n)
+  );
+
   tgl_regs #(
       .LR_EN      (LR_EN),
       .ITER_EN    (ITER_EN),
@@ -99,25 +135,25 @@ module tgl_top
       .JOB_CLIENTS(JOB_CLIENTS)
   ) u_regs (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (regs_rst_n),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(unit_awready),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (unit_wready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (unit_bvalid),
       .s_axil_bready (s_axil_bready),
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(unit_arready),
       .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (unit_rvalid),
       .s_axil_rready (s_axil_rready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .irq           (irq),
+      .irq           (unit_irq),
       .job           (job),
       .ctl           (ctl),
       .evt           (evt),
@@ -125,23 +161,31 @@ module tgl_top
   );
 
   // INGRESS
+  logic ingress_rst_n;
+
+  tgl_reset_reg u_ingress_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(ingress_rst_n)
+  );
+
   tgl_ingress #(
       .NUM_PRB_P   (NUM_PRB_P),
       .RE_CREDITS_P(RE_CREDITS_P),
       .ITER_EN     (ITER_EN)
   ) u_ingress (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (ingress_rst_n),
       .s_ch_tvalid (s_ch_tvalid),
-      .s_ch_tready (s_ch_tready),
+      .s_ch_tready (unit_ch_tready),
       .s_ch_tdata  (s_ch_tdata),
       .s_ch_tlast  (s_ch_tlast),
       .s_re_tvalid (s_re_tvalid),
-      .s_re_tready (s_re_tready),
+      .s_re_tready (unit_re_tready),
       .s_re_tdata  (s_re_tdata),
       .s_re_tlast  (s_re_tlast),
       .s_apr_tvalid(s_apr_tvalid),
-      .s_apr_tready(s_apr_tready),
+      .s_apr_tready(unit_apr_tready),
       .s_apr_tdata (s_apr_tdata),
       .s_apr_tlast (s_apr_tlast),
       .job_ch      (job[CLIENT_CH]),
@@ -159,9 +203,16 @@ module tgl_top
 
   // CONTEXT PREPARATION
   // The QR array has no datapath reset port of its own, so a soft reset reaches it through its reset.
+  logic qrd_hard_rst_n;
   logic qrd_rst_n;
 
-  assign qrd_rst_n = rst_n && !ctl.dp_reset;
+  tgl_reset_reg u_qrd_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(qrd_hard_rst_n)
+  );
+
+  assign qrd_rst_n = qrd_hard_rst_n && !ctl.dp_reset;
 
   tgl_qrd u_qrd (
       .clk  (clk),
@@ -173,10 +224,24 @@ module tgl_top
   // LATTICE REDUCTION AND BOUNDS
   if (LR_EN) begin : g_lr
     tgl_prep_if prep_lll ();
+    logic lll_rst_n;
+    logic bounds_rst_n;
+
+    tgl_reset_reg u_lll_reset (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .unit_rst_n(lll_rst_n)
+    );
+
+    tgl_reset_reg u_bounds_reset (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .unit_rst_n(bounds_rst_n)
+    );
 
     tgl_lll u_lll (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (lll_rst_n),
         .ctl     (ctl),
         .prep_in (prep_qr),
         .prep_out(prep_lll)
@@ -184,7 +249,7 @@ module tgl_top
 
     tgl_bounds u_bounds (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (bounds_rst_n),
         .ctl     (ctl),
         .prep_in (prep_lll),
         .prep_out(prep)
@@ -197,12 +262,20 @@ module tgl_top
   end
 
   // CONTEXT STORE
+  logic ctx_rst_n;
+
+  tgl_reset_reg u_ctx_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(ctx_rst_n)
+  );
+
   tgl_ctx #(
       .LR_EN  (int'(LR_EN)),
       .NUM_PRB(NUM_PRB_P)
   ) u_ctx (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (ctx_rst_n),
       .ctl   (ctl),
       .prep  (prep),
       .ch    (ctx_ch),
@@ -216,9 +289,31 @@ module tgl_top
   );
 
   // DETECTION
+  logic rot_rst_n;
+  logic kbest_rst_n;
+  logic llr_rst_n;
+
+  tgl_reset_reg u_rot_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(rot_rst_n)
+  );
+
+  tgl_reset_reg u_kbest_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(kbest_rst_n)
+  );
+
+  tgl_reset_reg u_llr_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(llr_rst_n)
+  );
+
   tgl_rot u_rot (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (rot_rst_n),
       .ctl   (ctl),
       .re    (re),
       .rot_ld(rot_ld),
@@ -227,7 +322,7 @@ module tgl_top
 
   tgl_kbest u_kbest (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(kbest_rst_n),
       .ctl  (ctl),
       .ctr  (ctr),
       .ld   (kb_ld),
@@ -239,7 +334,7 @@ module tgl_top
       .ITER_EN(ITER_EN)
   ) u_llr (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (llr_rst_n),
       .ctl   (ctl),
       .cand  (cand_list),
       .llr_ld(llr_ld),
@@ -250,9 +345,17 @@ module tgl_top
 
   // ITERATIVE PASS
   if (ITER_EN) begin : g_iter
+    logic iter_rst_n;
+
+    tgl_reset_reg u_iter_reset (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .unit_rst_n(iter_rst_n)
+    );
+
     tgl_iter u_iter (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(iter_rst_n),
         .ctl  (ctl),
         .store(store),
         .rsc  (rsc),
@@ -278,20 +381,28 @@ module tgl_top
   end
 
   // EGRESS
+  logic egress_rst_n;
+
+  tgl_reset_reg u_egress_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(egress_rst_n)
+  );
+
   tgl_egress #(
       .ITER_EN     (ITER_EN),
       .RE_CREDITS_P(RE_CREDITS_P),
       .JOB_DEPTH_P (JOB_DEPTH_P)
   ) u_egress (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (egress_rst_n),
       .ctl         (ctl),
       .res         (res),
       .rescored    (rescored),
       .credit      (credit),
       .job         (job[CLIENT_EGRESS]),
       .evt         (evt),
-      .m_llr_tvalid(m_llr_tvalid),
+      .m_llr_tvalid(unit_llr_tvalid),
       .m_llr_tready(m_llr_tready),
       .m_llr_tdata (m_llr_tdata),
       .m_llr_tkeep (m_llr_tkeep),

@@ -4,10 +4,21 @@ set reset_names {rst_n}
 # CLOCK
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# The design name is an object in synthesis and a string in timing analysis.
+set design [current_design]
+catch {set design [get_name $design]}
+
+# RESET
+# Inside a unit the reset is an unbuffered net to every register before placement, so the ports in
+# reset_names get no input delay there, and the layout flow gives them the delays of the data ports
+# once the router has buffered the net. In tgl_top the reset drives only the units' reset registers
+# and the gates of the port handshakes, so it is timed like the data ports.
+set reset_timed [expr {$design eq "tgl_top"}]
+
 # DATA PORTS
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ni $reset_names} {
+  if {$reset_timed || [get_full_name $port] ni $reset_names} {
     lappend data_inputs $port
   }
 }
@@ -18,9 +29,6 @@ foreach port [all_inputs -no_clocks] {
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 20.0
 
-# The design name is an object in synthesis and a string in timing analysis.
-set design [current_design]
-catch {set design [get_name $design]}
 set final_reduction [expr {$design eq "tgl_lll_final"}]
 set qr_array [expr {$design eq "tgl_qrd"}]
 set reduction_engine [expr {$design in {tgl_lll_engine tgl_lll_core}}]
@@ -85,7 +93,3 @@ if {$final_reduction} {
   set_output_delay -clock clk -max $io_max_delay [all_outputs]
   set_output_delay -clock clk -min $io_min_delay [all_outputs]
 }
-
-# RESET
-# The reset net has no buffers before placement, so the ports in reset_names get no input delay
-# here and stay untimed. Once the router has buffered the net, they must get the same delays.

@@ -21,7 +21,7 @@ GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_T
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_MEASURE := /usr/bin/time
 
-# Control outputs, which the interface holds low from the first clock edge of a reset
+# Control outputs, which the interface holds low in every cycle in which rst_n is low
 GLS_LOW_OUTPUTS := s_axil_awready s_axil_wready s_axil_arready s_axil_bvalid s_axil_rvalid s_ch_tready \
   s_re_tready s_apr_tready m_llr_tvalid irq
 # Outputs that must be known whenever their valid is high
