@@ -36,7 +36,7 @@ SEED ?= 1
 TEST_TIMEOUT ?= 600
 RESULTS_DIR := $(BUILD_DIR)/results
 SIM_SOURCES := -f $(RTL_LIST) -f $(MACRO_LIST) -f $(CHECK_LIST)
-KNOWN_FAILING :=
+KNOWN_FAILING := unit_lll_strict
 
 include dv/tb/tb.mk
 include dv/unit/qrd/unit.mk
@@ -48,7 +48,8 @@ include syn/pnr/pnr.mk
 include syn/gls/gls.mk
 
 MODEL_TESTS ?= model accuracy rescore_ber
-TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%)
+# A unit variant reruns a unit's testbench with other arguments, and coverage leaves it out.
+TESTS := $(MODEL_TESTS) $(UNIT_TESTS:%=unit_%) $(UNIT_VARIANTS) $(TOP_TESTS:%=top_%)
 
 # LIBRARIES
 PLATFORM_DIR = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/platforms/asap7

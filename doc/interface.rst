@@ -233,4 +233,4 @@ at the default swap cap of 16
 matrices, at the default swap cap of 16                  one every 336 cycles
 =======================================================  ========================
 
-Detection runs at one RE every 4 cycles whatever the job parameters, and the RE path has one latency for every layer count, K, modulation and data. The latency of an RE as defined above still varies in two ways. An RE of one m_llr beat (``L * Qm <= 32``) ends one cycle earlier than an RE of two, because its last beat is its first. An RE whose last s_re beat is taken while earlier REs wait for admission waits for its own admission slot as well, so REs sent back to back take longer than an RE that finds the input idle.
+Detection runs at one RE every 4 cycles whatever the job parameters, and the RE path has one latency for every layer count, K, modulation and data. Detection keeps this rate while matrices arrive at most one every 336 cycles and every matrix has its last s_ch beat at least 1,100 cycles before the first s_re beat of its PRB (``make test``, top_full_matrix_lead). The latency of an RE as defined above still varies in two ways. An RE of one m_llr beat (``L * Qm <= 32``) ends one cycle earlier than an RE of two, because its last beat is its first. An RE whose last s_re beat is taken while earlier REs wait for admission waits for its own admission slot as well, so REs sent back to back take longer than an RE that finds the input idle.

@@ -18,13 +18,20 @@ Checkers
 
 Bound checkers with concurrent assertions sit on every handshake, FIFO and invariant:
 
-* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low (``dv/tb/tb_port_checker.sv``);
+* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it (``dv/tb/tb_port_checker.sv``);
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
-* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless flagged, the bounds from the rows of ``T^-1``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared;
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless CAP or DEGENERATE is set, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker (``rtl/tgl_lll_check.sv``) asserts the two conditions on every context with the same exemptions;
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
-* resets: no input or register channel takes a transfer from the second edge of ``rst_n`` low, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
+* resets: no input or register channel takes a transfer in a cycle with ``rst_n`` low or in the first cycle with ``rst_n`` high after it, a register access offered in that first cycle is taken exactly in the next one, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits, and the a priori side ending and waiting only on handed-over rescore jobs (``rtl/*_check.sv``).
+
+OVERFLOW excuses neither condition. A basis whose reduction needs ``T`` or ``T^-1`` entries beyond 127, ``|mu|`` above 127 or a loop word of R beyond 16 bits ends with OVERFLOW, and its R can break the size or Lovasz condition, which is a known issue of the README. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
+
+* ``lll_cap``, ``lll_swap_saturates``, ``ctx_readback`` and ``irq_errors`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_PLUSARGS_NAME`` in ``dv/tb/tb.mk`` gives a top-level test its plusargs);
+* ``unit_lll`` (``dv/unit/lll/unit.mk``).
+
+With the plusarg, a context with OVERFLOW and neither CAP nor DEGENERATE that breaks a condition is not failed. The monitor and the reduction checker each print a note that names the context, its status and the broken condition, count the context, and print the count at the end of the test. Without the plusarg such a context fails. A context without OVERFLOW that breaks a condition always fails. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
 
 A cycle watchdog ends a test that makes no progress.
 
@@ -44,13 +51,17 @@ unit_kbest       full-rate runs over every K, L and modulation, ties, centers ou
 unit_lll         the reduction unit against the model on contexts over every layer count,
                  modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
                  zero and overflowing channels, zero-column channels at sigma^2 = 0 that end
-                 both capped and degenerate, contexts searched for the longest loops, at full
+                 both capped and degenerate, the 8-layer channel of ``lll_word_limits`` at
+                 every modulation, a given R whose row with a zero diagonal leaves 16 bits in
+                 the final size reduction, contexts searched for the longest loops, at full
                  rate and back to back, with backpressure, a reset and a datapath reset in
                  mid-traffic, the reduction monitor on every context, and the latency of every
                  timed context required to equal the formula of its events (doc/design.rst),
                  with each event timed at least once and the bound checked against its budget
 unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
                  unit with and without reduction and store (random unimodular T)
+unit_lll_strict  ``unit_lll`` at the same seed without ``+lll_word_limits``, listed in
+                 ``KNOWN_FAILING``
 unit_regs        the register file through the offsets and fields of ``sw/tgl_regs.h``,
                  validation, a full 512-entry table, clients, soft reset phases, readback,
                  the wait code of the oldest job against the seqs the sides report, and the
@@ -108,6 +119,10 @@ In the same way, ``top_full_iter_apr_held_limit`` stopped at the cycle watchdog 
 the package lowered from 64 to 32 (the credits must be a power of two).
 
 ``make model-full`` runs the model's long set outside CI. Besides thousands of reduction channels and sweeps at cap 255, it runs every case that needs no iterative pass in a model configuration with neither the reduction nor the iterative pass. That configuration only exercises the model's own paths and is not a shipped build.
+
+The model's reduction tests (``dv/model/tests/test_lll.py``) check the size and Lovasz conditions on every run of their channel populations, with the exemptions of the numerics note and no others, and the double-precision reduction is held to the same conditions. Directed forms of R cover a final group that takes a row above it past 16 bits while a lower group brings it back, a group that would leave 18 bits, and a row with a zero diagonal that stays outside 16 bits and leaves as its low 16 bits. The channel of ``lll_word_limits`` must take 16 swaps and meet both conditions without OVERFLOW at every modulation. The element-by-element loop of ``lll_reference.py`` is written separately from the model and must agree with it on every field and flag.
+
+Contexts that end with OVERFLOW can break the conditions, because the update or swap that overflowed is not made. In the long set, 90 of the 2,400 contexts at a cap of 255 do so (60 break the size condition and 71 the Lovasz condition), so ``make model-full`` fails in ``test_size_condition[full]`` and ``test_lovasz_condition[full]``. ``unit_lll`` notes 13 of its 243 checked contexts at vector seed 1 under ``+lll_word_limits``, all of them with OVERFLOW, while the unit's output equals the model's on every context, and ``unit_lll_strict`` fails on the same 13 (``make run-unit_lll run-unit_lll_strict``). Both are known issues of the README.
 
 Top-level tests
 ---------------
@@ -176,6 +191,14 @@ prep_loaded                            six jobs of 12 PRBs on alternating banks,
                                        offered as their bank comes up and then one per 337 cycles, so
                                        contexts are prepared at varying phases against the loads of the
                                        other bank, every context timed against 1,024 cycles
+matrix_lead                            48 jobs of one PRB and seven symbols with cap-heavy channels at one
+                                       matrix per 336 cycles, the first RE of each PRB presented 1,100
+                                       cycles after the last s_ch beat of its matrix and the others at full
+                                       rate: no RE admission may wait for its context (a monitor bound
+                                       into RE ingress counts the lost slots), s_re must take every RE
+                                       within 4 cycles of the one before unless the lead held it back, and
+                                       ``+matrix_lead=N`` runs another lead (the case is written by
+                                       ``dv/tests/matrix_lead.py``)
 credits_full                           random_mixed_b with m_llr held until egress holds every credit,
                                        s_re required to stay stalled for 300 cycles after that
 iter_store_rescore                     store and rescore over layers, modulations, K and a priori kinds
@@ -239,6 +262,11 @@ lll_swap_saturates                     four DFT-like channels on 16 ports whose 
                                        which end with OVERFLOW, then a clean job (the cases of
                                        ``lll_zero_column`` and ``lll_swap_saturates`` are written by
                                        ``dv/tests/lll_given_channels.py``)
+lll_word_limits                        one directed 8-layer channel on 8 ports at sigma^2 code 8 and cap 16,
+                                       which takes 16 swaps and must end without OVERFLOW, at 256-QAM, QPSK,
+                                       16- and 64-QAM in turn, each context read back whole with s_re held
+                                       and the size and Lovasz conditions checked on R as read back, then
+                                       the job's REs
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -304,7 +332,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (``dv/tb/tb.mk``) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It is empty. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (the Makefile) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds ``unit_lll_strict``. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
 
 Resets in a case
 ----------------
@@ -323,9 +351,11 @@ Field                   Level  Meaning
 ``cut_from``            phase  ``m_llr`` counts ``cut_after_cycles`` from the phase's first m_llr beat
                                instead
 ``early_streams``       phase  the phase presents its first beats, a JOB_TAG write and an ID read
-                               from the second cycle of the reset before it
+                               from the second cycle of the reset before it, and both accesses must
+                               be taken in the second cycle with rst_n high
 ``first_reset_cycles``  case   rst_n is low from time zero for exactly this many edges (2 or more),
-                               and the first host command goes out in the first cycle after them. With
+                               and the first host command goes out in the first cycle after them and
+                               must be taken in the second, as after every rst_n of a case. With
                                ``early_streams`` on the first phase, its beats are presented from
                                time zero
 ``push_first``          phase  the first push of an early phase writes only the job registers that
@@ -452,7 +482,8 @@ Layer counts back to back                all           layers_back_to_back, laye
                                                        block; lll_corner (full, noiter)
 Candidates quantized by back-transform   full, noiter  lll_corner (required by the model), also reached in
                                                        rank_deficient
-T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor on every context of every test
+T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor on every context of every test,
+                                                       lll_word_limits (on R as read back)
 R upper triangular, diagonal >= 0        all           the reduction monitor (full, noiter); the model requires it
                                                        of every context it prepares, and every test compares the
                                                        tree fields through its LLRs and ctx_readback word by word
@@ -546,6 +577,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
+* in ``lll_word_limits`` the testbench also checks the size and Lovasz conditions on every imaged context, with the exemptions of the numerics note, on R recovered from the words read. Each diagonal entry is every code whose ``recip`` and ``r2`` give the words read, and each entry above it every integer whose ``nr`` gives the word read. A condition fails only if it fails for every R in those ranges, which are one code wide for a diagonal below 2.0. The derivation is written in ``dv/tb/tb_readback.svh``;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
 * a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, an s_apr beat presented and not taken, or ``s_apr_tready`` high with no beat presented) first waits until they are in effect, and then four reads 20 cycles apart must each give the code, with the holds in effect at every edge from the start of each read to its data (``iter_status_apr_held``, ``iter_status_held_apr_waiting``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;

@@ -104,7 +104,7 @@ endef
 # $(call cov_top_rules,BUILD)
 define cov_top_rules
 $(COV_DIR)/runs/top_$(1)_%.result: $(COV_DIR)/top_$(1)/obj/Vtb_top
-	@$$(call cov_execute,top_$(1)_$$*,$$<,+case_dir=$(call tb_case_out,$(1)) +test=$$*)
+	@$$(call cov_execute,top_$(1)_$$*,$$<,+case_dir=$(call tb_case_out,$(1)) +test=$$* $$(TB_PLUSARGS_$$*))
 endef
 $(foreach build,$(COV_BUILDS),$(eval $(call cov_top_rules,$(build))))
 

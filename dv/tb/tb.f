@@ -8,4 +8,5 @@ dv/tb/tb_job_checker.sv
 dv/tb/tb_prep_timer.sv
 dv/tb/tb_write_hold.sv
 dv/tb/tb_prep_monitor.sv
+dv/tb/tb_admission_monitor.sv
 dv/tb/tb_top.sv

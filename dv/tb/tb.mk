@@ -24,7 +24,7 @@ TB_ITER_CASES := $(sort $(basename $(notdir $(wildcard $(TB_CASE_DIR)/iter_*.jso
 # register and latency tests, which keeps the test command near ten minutes. The throughput runs take two to
 # three minutes each: the full build takes throughput_full, the figure of the default build, and the two other
 # builds take throughput, whose four jobs alternate banks.
-TB_LR_TESTS := $(TB_LR_CASES) prep_paced
+TB_LR_TESTS := $(TB_LR_CASES) prep_paced matrix_lead
 
 # CONTEXT READBACK
 # Every build runs every readback test, because T, T^-1 and the reduction status read differently without the
@@ -63,9 +63,7 @@ TB_REVIEW_TESTS := bank_reuse bank_reuse_disjoint packing_gaps re_early_last_spl
 TB_EVERY_BUILD_TESTS := status_waits counters counters_framing hard_reset_short irq_errors hard_reset_sweep \
   hard_reset_sweep_dense power_up_min_reset reset_first_cycle status_edges
 
-# KNOWN FAILURES
-# A test listed here leaves NAME.known instead of NAME.fail and does not fail the test command. Each is a
-# known issue of the README.
+# LISTS OF THE BUILDS
 TB_SMOKE_TESTS := regs status_wait random_mixed_a bank_reuse_short re_early_last re_late_last_wide ch_early_last \
   soft_reset flush_restart latency_resident latency_configs invalid_descriptor
 TOP_TESTS_full ?= $(TB_SHORT_TESTS) $(TB_EVERY_BUILD_TESTS) $(TB_LR_TESTS) $(TB_ITER_CASES) $(TB_READBACK_CASES) \
@@ -97,9 +95,17 @@ TB_CASE_OF_flush_restart := soft_reset
 TB_CASE_OF_status_wait := single_layer_qpsk
 tb_case_of = $(or $(TB_CASE_OF_$(1)),$(patsubst %_backpressure,%,$(1)))
 
+# PLUSARGS PER TEST
+# TB_PLUSARGS_NAME goes to test NAME on every build, in the soak and in the coverage runs. The tests below
+# build bases beyond the words of the reduction, which end with OVERFLOW and break the size or Lovasz
+# condition (a known issue of the README). With +lll_word_limits the reduction checker and the monitor note
+# and count those contexts instead of failing them, and unit_lll_strict keeps the failure visible.
+TB_WORD_LIMIT_TESTS := lll_cap lll_swap_saturates ctx_readback irq_errors
+$(foreach test,$(TB_WORD_LIMIT_TESTS),$(eval TB_PLUSARGS_$(test) += +lll_word_limits))
+
 # $(call tb_run,RESULT,BUILD,TEST)
 tb_run = $(call run_test,$(1),$(TOP_TB),$(SIM_SOURCES) -f $(TOP_TB_LIST) $(call sim_params,$(call build_params,$(2))) \
-  $(call sim_random_init,$(SEED)) +case_dir=$(call tb_case_out,$(2)) +test=$(3))
+  $(call sim_random_init,$(SEED)) +case_dir=$(call tb_case_out,$(2)) +test=$(3) $(TB_PLUSARGS_$(3)))
 
 # A model failure leaves no host.txt, so the test fails when it cannot open its case.
 # $(call tb_build_rules,BUILD)
@@ -121,7 +127,7 @@ run-top_%:
 	@$(call tb_run,top_$*,$(firstword $(BUILDS)),$*)
 
 TB_CASE_TESTS := $(filter-out regs,$(TB_OWN_TESTS) $(TB_CASES)) $(TB_LR_CASES) $(TB_ITER_CASES) carrier_slots prep_paced \
-  $(TB_READBACK_CASES) $(TB_LOAD_TESTS) $(TB_EVERY_BUILD_TESTS)
+  matrix_lead $(TB_READBACK_CASES) $(TB_LOAD_TESTS) $(TB_EVERY_BUILD_TESTS)
 $(foreach test,$(TB_CASE_TESTS),\
   $(eval run-top_$(test): $(call tb_case_out,$(firstword $(BUILDS)))/$(call tb_case_of,$(test))/host.txt)\
   $(foreach build,$(BUILD_NAMES),\

@@ -17,12 +17,15 @@ class tb_env;
   int gap_limit = 30;
   int phase = -1;
   bit first_cycle;  // the next command goes out in the first cycle after a reset
+  bit first_after_rst;  // that reset was rst_n, so the command must be taken exactly in the second cycle after it
+  longint release_cycle = -1;  // the edge after which rst_n is high again, counted like sys.cycle
   bit hold_before_soft_reset;
   bit stale_before_soft_reset;
   bit extra_backpressure;
   bit check_apr_wait;  // STATUS must show a rescore job waiting on s_apr
   bit check_irq;  // every read of ERROR by the script also checks irq against the enables
   bit uniform_latency;  // jobs after the first of a phase must each give one latency per beat count
+  bit re_after_readback;  // s_re presents nothing until the phase's readback lines have run
   logic [31:0] irq_error_enable;
   job_cg job_coverage = new();
   real throughput_mres;
@@ -31,6 +34,17 @@ class tb_env;
   longint done_timeout = 400000;
   string case_loaded;  // the case that the power-up reset loaded to present its beats
   int pacing_phase = -1;  // the phase whose matrices the channel source paces
+  int re_lead = -1;  // cycles from a matrix's last s_ch beat to the first s_re beat of its PRB, -1 for no gate
+  int lead_matrix_of_re[longint];  // first RE of a PRB in the phase to its matrix
+
+  // RE ADMISSION
+  // Written by the admission monitor bound into RE ingress
+  static longint runs_admitted;
+  static longint runs_waited;  // runs that lost an admission slot to their context
+  static longint first_waited_run = -1;  // counted from the first run after the power-up reset
+  static longint context_wait_slots;
+  static longint ready_admit_min = -1;  // READY to the first RE admitted, over the runs that waited
+  static longint ready_admit_max = -1;
 
   // RESET CHECKS
   bit early_next;  // the next phase presents its first beats in the first cycle after the coming reset
@@ -81,9 +95,10 @@ class tb_env;
   endtask
 
   // NO TRANSFER IN RESET
-  // rst_n is checked from its second low edge, as the port checker does, because the first edge is where the
-  // block samples it. After the SOFT_RESET write is answered, no input beat may be taken before flushing, which
-  // begins in the first cycle with every input ready and follows at least 16 cycles with every input ready low.
+  // No transfer may be taken in a cycle with rst_n low, nor in the first cycle with rst_n high after it, because
+  // the block registers rst_n once. After the SOFT_RESET write is answered, no input beat may be taken before
+  // flushing, which begins in the first cycle with every input ready and follows at least 16 cycles with every
+  // input ready low.
   task automatic reset_monitor();
     forever begin
       int taken;
@@ -92,11 +107,12 @@ class tb_env;
       taken = int'({apr_vif.tvalid && apr_vif.tready, re.vif.tvalid && re.vif.tready, ch.vif.tvalid && ch.vif.tready});
       register_taken = (host.vif.awvalid && host.vif.awready) || (host.vif.wvalid && host.vif.wready)
           || (host.vif.arvalid && host.vif.arready);
+      if ((!sys.rst_n || reset_edges > 0) && (taken != 0 || register_taken))
+        fail($sformatf("a transfer was taken at cycle %0d with rst_n %s (s_apr s_re s_ch %03b, register %0b)",
+                       sys.cycle, sys.rst_n ? "high for the first cycle after a reset" : "low", taken[2:0],
+                       register_taken));
       if (!sys.rst_n) begin
         reset_edges++;
-        if (reset_edges >= 2 && (taken != 0 || register_taken))
-          fail($sformatf("a transfer was taken at cycle %0d with rst_n low (s_apr s_re s_ch %03b, register %0b)",
-                         sys.cycle, taken[2:0], register_taken));
       end else begin
         reset_edges = 0;
         if (soft_guard_from >= 0 && sys.cycle > soft_guard_from) begin
@@ -163,7 +179,9 @@ class tb_env;
     end
     repeat (cycles) @(posedge sys.clk);
     sys.rst_n <= 1;
+    release_cycle = sys.cycle;
     first_cycle = 1;
+    first_after_rst = 1;
     note($sformatf("power-up: rst_n low for %0d edges, high from cycle %0d", cycles, sys.cycle + 1));
   endtask
 
@@ -182,6 +200,7 @@ class tb_env;
     scoreboard.flush("hard reset");
     repeat (cycles - 1) @(posedge sys.clk);
     sys.rst_n <= 1;
+    release_cycle = sys.cycle;
   endtask
 
   // CUT BY CYCLE COUNT
@@ -228,12 +247,12 @@ class tb_env;
   endfunction
 
   // The next phase presents its first beats, a register write and a read from the second cycle of the reset
-  // on. None may be taken while rst_n is low, and each is taken and processed once it is high again.
+  // on. None may be taken while rst_n is low or in the first cycle with rst_n high, and the register accesses
+  // must be taken in the second.
   task automatic hard_reset_early(int cycles);
     logic [31:0] id;
     logic [1:0] read_response;
     logic [1:0] write_response;
-    longint release_cycle;
     @(posedge sys.clk);
     sys.rst_n <= 0;
     ch.abort();
@@ -255,8 +274,9 @@ class tb_env;
     join
     note($sformatf("rst_n high from cycle %0d, register write taken at cycle %0d, read at cycle %0d", release_cycle,
                    host.last_write_accept_cycle, host.last_ar_cycle));
-    if (host.last_write_accept_cycle != release_cycle + 1 || host.last_ar_cycle != release_cycle + 1)
-      fail("a register access presented through the reset was not taken in the first cycle after it");
+    if (host.last_write_accept_cycle != release_cycle + 2 || host.last_ar_cycle != release_cycle + 2)
+      fail($sformatf("register accesses presented through the reset were taken at cycles %0d and %0d, expected %0d",
+                     host.last_write_accept_cycle, host.last_ar_cycle, release_cycle + 2));
     if (write_response !== RESP_OKAY) fail($sformatf("write presented through the reset answered %b", write_response));
     if (read_response !== RESP_OKAY || id !== ID_VALUE)
       fail($sformatf("read of ID presented through the reset gave 0x%08h, response %b", id, read_response));
@@ -483,6 +503,7 @@ class tb_env;
     stall_mask = 0;
     host.write_check(REG_CTRL, CTRL_RESTART);
     first_cycle = 1;
+    first_after_rst = 0;
   endtask
 
   // SCRIPT
@@ -490,6 +511,7 @@ class tb_env;
     logic [31:0] id;
     logic [1:0] read_response;
     logic [1:0] write_response;
+    longint offered = sys.cycle;
     if (address == REG_JOB_PUSH) sample_push();
     if (!first_cycle) begin
       host.write_check(address, data);
@@ -500,11 +522,28 @@ class tb_env;
       host.write(address, data, 4'hF, write_response, 0, 0);
       host.read(REG_ID, id, read_response, 0);
     join
+    first_access_taken($sformatf("write to 0x%03h", address), offered, host.last_write_accept_cycle);
+    first_access_taken("read of ID", offered, host.last_ar_cycle);
+    first_after_rst = 0;
     if (write_response !== RESP_OKAY) fail($sformatf("write to 0x%03h in the first cycle answered %b", address,
                                                      write_response));
     if (read_response !== RESP_OKAY || id !== ID_VALUE)
       fail($sformatf("read of ID in the first cycle gave 0x%08h, response %b", id, read_response));
   endtask
+
+  // FIRST ACCESS AFTER RST_N
+  // An access offered in the first cycle with rst_n high must wait exactly one cycle, and one offered later is
+  // taken at once, because the register file is idle.
+  function automatic void first_access_taken(string what, longint offered, longint taken);
+    longint wanted = (offered + 1 > release_cycle + 2) ? offered + 1 : release_cycle + 2;
+    if (!first_after_rst) return;
+    if (taken != wanted)
+      fail($sformatf("%s offered after cycle %0d was taken at cycle %0d, expected %0d (rst_n high from cycle %0d)",
+                     what, offered, taken, wanted, release_cycle + 1));
+    else if (offered == release_cycle)
+      note($sformatf("%s offered in the first cycle with rst_n high (%0d) and taken in the second", what,
+                     release_cycle + 1));
+  endfunction
 
   function automatic void sample_push();
     foreach (tcase.pushes[i])
@@ -519,8 +558,14 @@ class tb_env;
   task automatic command_read(logic [11:0] address, logic [31:0] expected, logic [31:0] mask);
     logic [31:0] data;
     logic [1:0] response;
+    longint offered = sys.cycle;
+    bit first = first_cycle;
     host.read(address, data, response, first_cycle ? 0 : -1);
     first_cycle = 0;
+    if (first) begin
+      first_access_taken($sformatf("read of 0x%03h", address), offered, host.last_ar_cycle);
+      first_after_rst = 0;
+    end
     if (response !== RESP_OKAY) fail($sformatf("read of 0x%03h answered %b", address, response));
     if ((data & mask) !== (expected & mask))
       fail($sformatf("read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", address, data, expected, mask));
@@ -665,8 +710,14 @@ class tb_env;
     beats.delete();
     tcase.beats_of_phase(phase, 1, beats);
     re.add(beats);
-    re.stalled = measure_latency;
+    re.stalled = measure_latency || re_after_readback;
     pacing_phase = phase;
+    if (re_lead >= 0) begin
+      re.stalled = 1;
+      fork
+        gate_res();
+      join_none
+    end
     if (ch_bank_wait || ch_matrix_period > 0) ch.stalled = 0;
     if (ch_bank_wait)
       fork
@@ -722,6 +773,77 @@ class tb_env;
     ch.stalled = 0;
     report_pacing(start);
   endtask
+
+  // MATRIX LEAD
+  // The first RE of each PRB is presented re_lead cycles after the last s_ch beat of its matrix, or later if
+  // s_re is still busy with the REs before it, and the other REs follow at once. Every push of the phase must
+  // be a detect job with its matrices, because matrix n of s_ch is taken to be PRB n of the pushes.
+  task automatic gate_res();
+    longint first_re = 0;
+    int matrix = 0;
+    int owner = phase;
+    lead_matrix_of_re.delete();
+    foreach (tcase.pushes[i]) begin
+      if (tcase.pushes[i].phase != phase) continue;
+      for (int prb = 0; prb < int'(tcase.pushes[i].prb[24:16]); prb++)
+        lead_matrix_of_re[first_re + 12 * prb] = matrix++;
+      first_re += job_res(tcase.pushes[i].prb, tcase.pushes[i].cfg);
+    end
+    while (!re.idle()) begin
+      longint next_re;
+      bit between_res;
+      @(negedge sys.clk);
+      if (pacing_phase != owner) return;
+      next_re = re.re_taken + longint'(re.holding && re.current.re_end);
+      between_res = re.holding ? re.current.re_end : (re.first_cycle < 0 || re.current.re_end);
+      re.stalled = 0;
+      if (between_res && lead_matrix_of_re.exists(next_re)) begin
+        int n = lead_matrix_of_re[next_re];
+        re.stalled = ch.tlast_cycles.size() <= n || sys.cycle < ch.tlast_cycles[n] + re_lead - 1;
+      end
+    end
+    re.stalled = 0;
+  endtask
+
+  // Every RE after the first must be taken by s_re RE_INTERVAL cycles after the RE before it, or one cycle
+  // after its first beat was presented if the gate held that beat back.
+  function automatic void report_lead();
+    longint lead_min = -1;
+    longint lead_max = 0;
+    longint offer_min = -1;
+    int slow = 0;
+    foreach (lead_matrix_of_re[first]) begin
+      int n = lead_matrix_of_re[first];
+      longint lead;
+      longint offer;
+      if (n >= ch.tlast_cycles.size() || !re.re_first_cycle.exists(first) || !re.re_offer_cycle.exists(first)) begin
+        fail($sformatf("lead: matrix %0d or the first RE %0d of its PRB was never taken", n, first));
+        return;
+      end
+      lead = re.re_first_cycle[first] - ch.tlast_cycles[n];
+      offer = re.re_offer_cycle[first] - ch.tlast_cycles[n];
+      if (lead_min < 0 || lead < lead_min) lead_min = lead;
+      if (lead > lead_max) lead_max = lead;
+      if (offer_min < 0 || offer < offer_min) offer_min = offer;
+    end
+    if (offer_min != re_lead)
+      fail($sformatf("lead: the first REs of PRBs were presented %0d or more cycles after their matrix, expected %0d",
+                     offer_min, re_lead));
+    for (longint n = 1; n < re.re_taken; n++) begin
+      longint allowed = re.re_end_cycle[n-1] + RE_INTERVAL;
+      if (re.re_offer_cycle[n] + 1 > allowed) allowed = re.re_offer_cycle[n] + 1;
+      if (re.re_end_cycle[n] > allowed) begin
+        slow++;
+        if (slow <= 8)
+          fail($sformatf("lead: s_re took RE %0d at cycle %0d, and the RE interval allows cycle %0d at the latest", n,
+                         re.re_end_cycle[n], allowed));
+      end
+    end
+    $display("FIGURE lead_cycles=%0d", re_lead);
+    $display("FIGURE lead_taken_min_cycles=%0d", lead_min);
+    $display("FIGURE lead_taken_max_cycles=%0d", lead_max);
+    $display("FIGURE lead_res_late=%0d", slow);
+  endfunction
 
   // A matrix whose last beat lags its release by more than the least lag was held by s_ch.
   function automatic void report_pacing(longint start);
@@ -846,6 +968,7 @@ class tb_env;
         return;
       end
     end
+    if (re_lead >= 0) report_lead();
     if (tcase.measure == "throughput") measure_throughput();
     if (tcase.measure == "rescore") measure_rescore();
     if (tcase.overlaps > 0) count_overlaps();
@@ -953,7 +1076,10 @@ class tb_env;
         "W": command_write(command.arg0[11:0], command.arg1);
         "R": command_read(command.arg0[11:0], command.arg1, command.arg2);
         "PHASE": if (int'(command.arg0) != early_phase) start_phase(int'(command.arg0));
-        "WAIT_DONE": wait_done(done_timeout);
+        "WAIT_DONE": begin
+          if (re_after_readback) release_re();
+          wait_done(done_timeout);
+        end
         "WAIT_BEATS": wait_phase_beats(longint'(command.arg0));
         "WAIT_CYCLES": wait_cycles(int'(command.arg0), command.arg1 != 0);
         "SOFT_RESET": begin
@@ -965,6 +1091,7 @@ class tb_env;
           else begin
             hard_reset(int'(command.arg0));
             first_cycle = 1;
+            first_after_rst = 1;
           end
         end
         "EARLY": early_next = 1;
@@ -976,7 +1103,12 @@ class tb_env;
         "WAIT_BUSY": wait_busy(int'(command.arg0), int'(command.arg1), int'(command.arg2));
         "SLOT", "HOLD_CH", "HOLD_RE", "HOLD_APR", "RELEASE_CH", "RELEASE_RE", "RELEASE_APR", "CTX", "CTX_READY",
             "CTX_STATE", "CTX_WATCH", "CTX_REFERENCE", "CTX_RACE", "READBACK_REACH":
-        readback.run(command, phase);
+        begin
+          readback.run(command, phase);
+          if (command.op == "CTX" && readback.check_conditions && lr_en && command.arg0[15:12] == 4'd5
+              && command.arg0[27:16] == '0)
+            readback.check_reduction(command.arg0, context_layers(command.arg0));
+        end
         default: fail($sformatf("host command %s not known", command.op));
       endcase
     end
@@ -985,6 +1117,25 @@ class tb_env;
     report();
     readback.report();
   endtask
+
+  // S_RE AFTER THE READBACK
+  task automatic release_re();
+    if (re.first_cycle >= 0)
+      fail($sformatf("phase %0d: s_re took a beat at cycle %0d, before the readback of the phase ended", phase,
+                     re.first_cycle));
+    re.stalled = 0;
+  endtask
+
+  // Layer count of the job of the phase that owns a context
+  function automatic int context_layers(logic [31:0] address);
+    foreach (tcase.pushes[i]) begin
+      push_t push = tcase.pushes[i];
+      if (push.phase != phase || push.cfg[24] != address[9]) continue;
+      if (address[8:0] >= push.prb[8:0] && address[8:0] < push.prb[8:0] + push.prb[24:16]) return int'(push.cfg[3:0]);
+    end
+    fail($sformatf("no job of phase %0d owns bank %0d PRB %0d", phase, address[9], address[8:0]));
+    return 0;
+  endfunction
 
   // JOB_DONE raises irq only while it is enabled
   task automatic event_irq();

@@ -47,17 +47,26 @@ module tb_port_checker #(
   end
 
   // RESET
-  // Checked from the second edge of a reset, because flops that reset synchronously hold an
-  // arbitrary value up to the first edge that samples rst_n low. A sequence rather than a flop
-  // marks that edge, so the check does not depend on the random start of this instance.
+  // The block registers rst_n once, so the outputs stay low in the first cycle with rst_n high again as well.
+  // Sequences rather than a flop mark that cycle, so the checks do not depend on the random start of this
+  // instance.
   assert_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_ch_tready && !s_re_tready && !s_apr_tready && !s_axil_awready
+  assert property (@(posedge clk) !rst_n |-> !s_ch_tready && !s_re_tready && !s_apr_tready && !s_axil_awready
                    && !s_axil_wready && !s_axil_arready)
   else fail("a ready is high while rst_n is low");
 
+  assert_ready_after_reset :
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> !s_ch_tready && !s_re_tready && !s_apr_tready
+                   && !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else fail("a ready is high in the first cycle with rst_n high after a reset");
+
   assert_valid_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_llr_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  assert property (@(posedge clk) !rst_n |-> !m_llr_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else fail("m_llr_tvalid, bvalid, rvalid or irq is high while rst_n is low");
+
+  assert_valid_after_reset :
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> !m_llr_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else fail("m_llr_tvalid, bvalid, rvalid or irq is high in the first cycle with rst_n high after a reset");
 
   assert_known :
   assert property (@(posedge clk) disable iff (!rst_n)

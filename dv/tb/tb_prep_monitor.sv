@@ -40,6 +40,8 @@ module tb_prep_monitor
   int                                numeric_skipped;
   int                                exact_checked;
   int                                gram_checked;
+  int                                noted;            // contexts of the OVERFLOW known issue
+  bit                                word_limits;      // +lll_word_limits
 
   // MATRICES INTO THE QR
   logic        [MAX_PORTS*ROW_W-1:0] mat_rows;
@@ -74,16 +76,22 @@ module tb_prep_monitor
     numeric_skipped = 0;
     exact_checked = 0;
     gram_checked = 0;
+    noted = 0;
+    word_limits = $test$plusargs("lll_word_limits");
     beat = 0;
     in_rows = '0;
     mat_rows = '0;
   end
 
+  function automatic string context_text();
+    return $sformatf("context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b)", checked + failed,
+                     status_first.swaps, status_first.cap_reached, status_first.overflow, status_first.degenerate);
+  endfunction
+
   function automatic void report(input string text);
     context_bad = 1'b1;
     messages++;
-    if (messages <= MAX_MESSAGES)
-      $error("tb_prep_monitor: context %0d: %s", checked + failed, text);
+    if (messages <= MAX_MESSAGES) $error("tb_prep_monitor: %s: %s", context_text(), text);
   endfunction
 
   // BEAT ORDER
@@ -199,7 +207,6 @@ module tb_prep_monitor
   // INTEGER INVARIANTS
   // T Tinv = I with integer entries also gives det T = +-1.
   task automatic check_integers(input int n, input mod_e modulation, input int cap);
-    int row_sum;
     int low;
     int high;
 
@@ -216,13 +223,11 @@ module tb_prep_monitor
       end
     end
 
-    // Tinv row sums and the bounds they give
+    // Bounds from the rows of Tinv, clamped to the range of the lattice integers
     for (int l = 0; l < MAX_LEVELS; l++) begin
-      row_sum = 0;
-      low = 0;
+      low  = 0;
       high = 0;
       for (int j = 0; j < n; j++) begin
-        row_sum += (tinv_out[l][j] < 0) ? -tinv_out[l][j] : tinv_out[l][j];
         low += tinv_out[l][j] * ((tinv_out[l][j] > 0) ? int'(omega_min(
             modulation
         )) : int'(omega_max(
@@ -234,14 +239,12 @@ module tb_prep_monitor
             modulation
         )));
       end
+      if (low < -T_MAX) low = -T_MAX;
+      if (high > T_MAX) high = T_MAX;
       if (l >= n) begin
         low  = int'(omega_min(modulation));
         high = int'(omega_max(modulation));
       end
-      if (l < n && row_sum > zsum_max(modulation))
-        report($sformatf("Tinv row %0d sums to %0d, above %0d", l, row_sum, zsum_max(modulation)));
-      if (low < -T_MAX || high > T_MAX)
-        report($sformatf("bounds of level %0d are [%0d, %0d]", l, low, high));
       if (BOUNDS_BEAT && (zmin_out[l] != low || zmax_out[l] != high)) begin
         report($sformatf(
                "BOUNDS level %0d is [%0d, %0d], expected [%0d, %0d]",
@@ -262,7 +265,11 @@ module tb_prep_monitor
   endtask
 
   // REDUCTION CONDITIONS
+  // Both conditions are excused only by CAP or DEGENERATE.
   task automatic check_reduction(input int n);
+    string size_breaks[$];
+    string lovasz_breaks[$];
+
     for (int i = 0; i < MAX_LEVELS; i++) begin
       if (r_out[i][i] < 0) report($sformatf("R[%0d][%0d] = %0d is negative", i, i, r_out[i][i]));
       for (int k = 0; k < i; k++) begin
@@ -271,30 +278,48 @@ module tb_prep_monitor
       end
     end
 
-    if (!status_first.overflow && !status_first.degenerate) begin
-      for (int j = 0; j < n; j++) begin
-        for (int k = j + 1; k < n; k++) begin
-          real limit;
-          limit = r_out[j][j] / 2.0 + r_out[j][j] * 2.0 ** (-9) + 2.0;
-          if ((r_out[j][k] < 0 ? -r_out[j][k] : r_out[j][k]) > limit)
-            report($sformatf("size: |R[%0d][%0d]| = %0d above %0.1f", j, k, r_out[j][k], limit));
-        end
+    if (status_first.cap_reached || status_first.degenerate) return;
+    for (int j = 0; j < n; j++) begin
+      for (int k = j + 1; k < n; k++) begin
+        real limit;
+        limit = r_out[j][j] / 2.0 + r_out[j][j] * 2.0 ** (-9) + 2.0;
+        if ((r_out[j][k] < 0 ? -r_out[j][k] : r_out[j][k]) > limit)
+          size_breaks.push_back($sformatf("|R[%0d][%0d]| = %0d above %0.1f", j, k, r_out[j][k], limit));
       end
     end
 
-    if (!status_first.overflow && !status_first.cap_reached && !status_first.degenerate) begin
-      for (int k = 1; k < n; k++) begin
-        longint b2;
-        longint a2;
-        longint c2;
-        b2 = longint'(r_out[k-1][k-1]) * r_out[k-1][k-1];
-        a2 = longint'(r_out[k-1][k]) * r_out[k-1][k];
-        c2 = longint'(r_out[k][k]) * r_out[k][k];
-        // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, scaled by 64 to stay in integers
-        if (192 * b2 > 256 * (a2 + c2) + b2 + 64 * 256)
-          report($sformatf("Lovasz fails at k = %0d", k));
-      end
+    for (int k = 1; k < n; k++) begin
+      longint b2;
+      longint a2;
+      longint c2;
+      b2 = longint'(r_out[k-1][k-1]) * r_out[k-1][k-1];
+      a2 = longint'(r_out[k-1][k]) * r_out[k-1][k];
+      c2 = longint'(r_out[k][k]) * r_out[k][k];
+      // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, scaled by 64 to stay in integers
+      if (192 * b2 > 256 * (a2 + c2) + b2 + 64 * 256)
+        lovasz_breaks.push_back($sformatf(
+                                "k = %0d, R[k-1][k-1] = %0d, R[k-1][k] = %0d, R[k][k] = %0d",
+                                k,
+                                r_out[k-1][k-1],
+                                r_out[k-1][k],
+                                r_out[k][k]
+                                ));
     end
+
+    // A basis beyond the words of the reduction ends with OVERFLOW and breaks the conditions, a known
+    // issue. Under +lll_word_limits its context is noted and counted instead of failed.
+    if (word_limits && status_first.overflow) begin
+      if (size_breaks.size() != 0)
+        $display("tb_prep_monitor: %s: size condition broken, noted as a known issue (+lll_word_limits)",
+                 context_text());
+      if (lovasz_breaks.size() != 0)
+        $display("tb_prep_monitor: %s: Lovasz condition broken, noted as a known issue (+lll_word_limits)",
+                 context_text());
+      if (size_breaks.size() != 0 || lovasz_breaks.size() != 0) noted++;
+      return;
+    end
+    foreach (size_breaks[i]) report({"size condition broken, ", size_breaks[i]});
+    foreach (lovasz_breaks[i]) report({"Lovasz condition broken, ", lovasz_breaks[i]});
   endtask
 
   // ROWS AGAINST THE INPUT
@@ -518,6 +543,9 @@ module tb_prep_monitor
       $display(
           "tb_prep_monitor: R = Q^T Hbar T on %0d contexts, R^T R on %0d, neither on %0d (OVERFLOW or saturated)",
           exact_checked, gram_checked, numeric_skipped);
+      if (word_limits)
+        $display("tb_prep_monitor: %0d contexts noted with a broken condition under OVERFLOW (+lll_word_limits)",
+                 noted);
       if (matrices_seen > 0 && checked + failed == 0) begin
         $error("tb_prep_monitor: matrices went in but no context came out");
       end

@@ -27,6 +27,7 @@ class tb_readback;
   int phase = -1;
 
   // REMEMBERED WORDS
+  logic [31:0] read_value[logic [31:0]];  // CTX_DATA as read, by CTX_ADDR
   logic [31:0] expected_value[logic [31:0]];
   logic [31:0] expected_mask[logic [31:0]];
   logic [31:0] reference[$];  // CTX_ADDR values of the reference context, re-read while another is BUSY
@@ -115,12 +116,181 @@ class tb_readback;
     logic [31:0] data;
     host.write_check(REG_CTX_ADDR, address);
     timed_read(REG_CTX_DATA, data, {"CTX_DATA of ", where(address)});
+    read_value[address] = data;
     expected_value[address] = expected;
     expected_mask[address] = mask;
     if ((data & mask) !== (expected & mask))
       fail($sformatf("readback: CTX_DATA of %s gave 0x%08h, expected 0x%08h under mask 0x%08h", where(address), data,
                      expected, mask));
   endtask
+
+  // REDUCTION CONDITIONS FROM THE READBACK
+  // The size and Lovasz conditions are checked on R as the readback gives it, unless CAP or DEGENERATE is set.
+  // R is not read directly, so every entry is recovered as the range of codes that agree with the words read:
+  // * R[i][i] is every code v of [0, 32767] with recip(v, 10, 14, 24) equal to recip_i (field 3, word 16 + i)
+  //   and usat(rnd(v^2, 12), 16) equal to r2[i] (field 1, word 16i + 15). No such code is a failure. Codes 0
+  //   and 1 read alike.
+  // * R[j][k] for j < k is every integer x with rnd(x recip_j, 13) = nr[j][k] (field 1, word 16k + j), which is
+  //   nr 2^13 - 2^12 <= x recip_j < nr 2^13 + 2^12. A saturated nr leaves its side open to the 16-bit range.
+  //   A zero diagonal has the largest recip, so its row is recovered the same way.
+  // A condition fails only when it fails for every R in these ranges: the size condition with the least
+  // |R[j][k]| against the greatest R[j][j], and Lovasz with the least R[k-1][k-1] against the greatest
+  // |R[k-1][k]| and R[k][k]. Each range is one code wide for a diagonal below 2048 codes, so the check loses
+  // almost nothing to the formats.
+  localparam int RecipInBits = 10;
+  localparam int RecipOutBits = 14;
+  localparam int RecipWidth = 24;
+  localparam longint RMax = 32767;
+  bit check_conditions;  // check the conditions on every imaged context of a build with the reduction
+  bit overflow_allowed = 1;  // with 0, OVERFLOW in the status word of an imaged context fails
+  longint diagonal_low[longint];  // by recip value, the least and greatest code that gives it
+  longint diagonal_high[longint];
+  int contexts_conditioned;
+
+  // recip() of the numerics note, Shared arithmetic
+  static function automatic longint recip(longint value, int frac_in, int frac_out, int width);
+    longint m;
+    longint x;
+    longint limit = (longint'(1) << width) - 1;
+    int lead = 0;
+    int index;
+    int shift;
+    if (value == 0) return limit;
+    while ((value >> (lead + 1)) != 0) lead++;
+    m = (lead >= 15) ? value >> (lead - 15) : value << (15 - lead);
+    index = int'((m >> 9) & 63);
+    x = ((longint'(1) << 23) + (129 + 2 * index) / 2) / (129 + 2 * index);
+    repeat (2) begin
+      longint e = (m * x) >> 15;
+      x = (x * ((longint'(1) << 17) - e)) >> 16;
+      if (x > (longint'(1) << 17) - 1) x = (longint'(1) << 17) - 1;
+      if (x < 0) x = 0;
+    end
+    shift = frac_in + frac_out - lead - 16;
+    x = (shift >= 0) ? x << shift : x >> -shift;
+    return x > limit ? limit : x;
+  endfunction
+
+  function automatic void build_recip_table();
+    for (longint v = 0; v <= RMax; v++) begin
+      longint value = recip(v, RecipInBits, RecipOutBits, RecipWidth);
+      if (!diagonal_low.exists(value)) diagonal_low[value] = v;
+      diagonal_high[value] = v;
+    end
+  endfunction
+
+  function automatic bit word_read(logic [31:0] address, output logic [31:0] value);
+    value = '0;
+    if (!read_value.exists(address)) begin
+      fail($sformatf("readback: %s was not read before the conditions check", where(address)));
+      return 0;
+    end
+    value = read_value[address];
+    return 1;
+  endfunction
+
+  static function automatic longint ceil_div(longint numerator, longint denominator);
+    return (numerator >= 0) ? (numerator + denominator - 1) / denominator : -((-numerator) / denominator);
+  endfunction
+
+  function automatic void check_reduction(logic [31:0] base, int layers);
+    int n = 2 * layers;
+    logic [31:0] status;
+    logic [31:0] word;
+    longint rho[16];
+    longint low[16][16];  // recovered range of R[i][k], i <= k
+    longint high[16][16];
+    bit cap;
+    bit degenerate;
+    int failures = 0;
+
+    base = base & 32'h0000_03FF;
+    if (!word_read(base | (32'(5) << 12), status)) return;
+    if (n < 2 || n > 16) return;
+    cap = status[8];
+    degenerate = status[10];
+    if (!overflow_allowed && status[9])
+      fail($sformatf("readback: %s reads OVERFLOW in its status 0x%03h", context_name(base), status[10:0]));
+    if (diagonal_low.size() == 0) build_recip_table();
+
+    // DIAGONAL
+    for (int i = 0; i < n; i++) begin
+      longint r2;
+      longint found_low = -1;
+      longint found_high = -1;
+      if (!word_read(base | (32'(3) << 12) | (32'(16 + i) << 16), word)) return;
+      rho[i] = longint'(word[23:0]);
+      if (!word_read(base | (32'(1) << 12) | (32'(16 * i + 15) << 16), word)) return;
+      r2 = longint'(word[15:0]);
+      if (diagonal_low.exists(rho[i]))
+        for (longint v = diagonal_low[rho[i]]; v <= diagonal_high[rho[i]]; v++) begin
+          longint square = (v * v + 2048) >> 12;
+          if (recip(v, RecipInBits, RecipOutBits, RecipWidth) != rho[i] || (square > 65535 ? 65535 : square) != r2)
+            continue;
+          if (found_low < 0) found_low = v;
+          found_high = v;
+        end
+      if (found_low < 0) begin
+        fail($sformatf("readback: %s level %0d, recip 0x%06h and r2 0x%04h fit no diagonal of R",
+                       context_name(base), i, rho[i], r2));
+        return;
+      end
+      low[i][i] = found_low;
+      high[i][i] = found_high;
+    end
+
+    // ABOVE THE DIAGONAL
+    for (int k = 1; k < n; k++)
+      for (int j = 0; j < k; j++) begin
+        longint nr;
+        if (!word_read(base | (32'(1) << 12) | (32'(16 * k + j) << 16), word)) return;
+        nr = longint'($signed(word[15:0]));
+        low[j][k] = -RMax - 1;
+        high[j][k] = RMax;
+        if (nr != -32768) low[j][k] = ceil_div(nr * 8192 - 4096, rho[j]);
+        if (nr != 32767) high[j][k] = ceil_div(nr * 8192 + 4096, rho[j]) - 1;
+        if (low[j][k] < -RMax - 1) low[j][k] = -RMax - 1;
+        if (high[j][k] > RMax) high[j][k] = RMax;
+        if (low[j][k] > high[j][k]) begin
+          fail($sformatf("readback: %s nr[%0d][%0d] = %0d with recip_%0d 0x%06h fits no entry of R", context_name(base),
+                         j, k, nr, j, rho[j]));
+          failures++;
+        end
+      end
+    if (failures != 0) return;
+
+    // SIZE
+    if (!cap && !degenerate)
+      for (int j = 0; j < n; j++) begin
+        for (int k = j + 1; k < n; k++) begin
+          longint least = (low[j][k] > 0) ? low[j][k] : (high[j][k] < 0) ? -high[j][k] : 0;
+          // |R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2, times 512
+          if (512 * least > 257 * high[j][j] + 1024) begin
+            failures++;
+            fail($sformatf({"readback: %s size condition fails, |R[%0d][%0d]| >= %0d with R[%0d][%0d] <= %0d (%.2f ",
+                            "times R[%0d][%0d]), status 0x%03h"}, context_name(base), j, k, least, j, j, high[j][j],
+                           real'(least) / real'(high[j][j]), j, j, status[10:0]));
+          end
+        end
+      end
+
+    // LOVASZ
+    if (!cap && !degenerate)
+      for (int k = 1; k < n; k++) begin
+        longint b = low[k-1][k-1];
+        longint a = (-low[k-1][k] > high[k-1][k]) ? -low[k-1][k] : high[k-1][k];
+        longint c = high[k][k];
+        // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, times 64
+        if (192 * b * b > 256 * (a * a + c * c) + b * b + 16384) begin
+          failures++;
+          fail($sformatf({"readback: %s Lovasz condition fails at k = %0d, R[k-1][k-1] >= %0d, |R[k-1][k]| <= %0d, ",
+                          "R[k][k] <= %0d, status 0x%03h"}, context_name(base), k, b, a, c, status[10:0]));
+        end
+      end
+    contexts_conditioned++;
+    note($sformatf("readback: %s, %0d levels, status 0x%03h, size and Lovasz checked on R from the readback with %0d failures",
+                   context_name(base), n, status[10:0], failures));
+  endfunction
 
   // LLR AND TREE WORD RE-READS
   // Words 0 to 2 of field 2 sit in the LLR memory, which a consumer load reads once per PRB run, and word 16l + 15
@@ -445,6 +615,7 @@ class tb_readback;
     $display("FIGURE readback_latency_max_cycles=%0d", latency_max);
     $display("FIGURE readback_latency_mean_cycles=%.2f", real'(latency_sum) / real'(reads));
     if (races > 0) $display("FIGURE readback_races=%0d same_cycle=%0d", races, races_same_cycle);
+    if (check_conditions) $display("FIGURE readback_contexts_conditioned=%0d", contexts_conditioned);
     foreach (latency_histogram[cycles])
       note($sformatf("readback: %0d reads took %0d cycles", latency_histogram[cycles], cycles));
   endfunction

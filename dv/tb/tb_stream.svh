@@ -24,6 +24,10 @@ class tb_source;
   int random_gap_cycles;  // idle cycles drawn on top of the case's own
   longint re_taken;
   longint re_end_cycle[longint];  // RE number in the phase to the cycle its last beat was taken
+  longint re_offer_cycle[longint];  // RE number in the phase to the first cycle its first beat was presented
+  longint re_first_cycle[longint];  // RE number in the phase to the cycle its first beat was taken
+  longint re_offered;
+  bit in_re;  // the last beat presented did not end its RE
   longint tlast_cycles[$];
   longint first_cycle = -1;
   longint phase_first_beat;  // beats_taken when the phase started
@@ -45,6 +49,10 @@ class tb_source;
     phase_first_beat = beats_taken;
     re_taken = 0;
     re_end_cycle.delete();
+    re_offer_cycle.delete();
+    re_first_cycle.delete();
+    re_offered = 0;
+    in_re = 0;
     tlast_cycles.delete();
     first_cycle = -1;
   endfunction
@@ -72,8 +80,11 @@ class tb_source;
     vif.tvalid <= 0;
   endtask
 
+  // A beat presented at a rising edge is seen valid from the next cycle on.
   task automatic present();
     current = queue.pop_front();
+    if (!in_re) re_offer_cycle[re_offered++] = sys.cycle + 1;
+    in_re = !current.re_end;
     holding = 1;
     gap_left = -1;
     vif.tvalid <= 1;
@@ -102,6 +113,7 @@ class tb_source;
         holding = 0;
         beats_taken++;
         if (first_cycle < 0) first_cycle = sys.cycle;
+        if (!re_first_cycle.exists(re_taken)) re_first_cycle[re_taken] = sys.cycle;
         if (current.re_end) re_end_cycle[re_taken++] = sys.cycle;
         if (current.last) tlast_cycles.push_back(sys.cycle);
       end

@@ -24,6 +24,7 @@ class tb_tests;
       "status_wait": status_wait();
       "carrier_slots": carrier_slots();
       "prep_paced": prep_paced();
+      "matrix_lead": matrix_lead();
       "prep_loaded": prep_loaded();
       "credits_full": credits_full();
       "irq_errors": irq_errors();
@@ -47,6 +48,7 @@ class tb_tests;
         env.readback.plan_llr_rereads(env.tcase.commands, 64);
         env.run_script();
       end
+      "lll_word_limits": lll_word_limits();
       "hard_reset_sweep": hard_reset_sweep();
       "reset_first_cycle": script("reset_first_cycle");
       "status_edges": status_edges();
@@ -70,6 +72,47 @@ class tb_tests;
       "credits_full": return "random_mixed_b";
       default: return is_backpressure(name) ? name.substr(0, name.len() - 14) : name;
     endcase
+  endfunction
+
+  // REDUCTION AT THE WORD LIMITS
+  // Each phase prepares one context of the same channel, reads it back whole with s_re held, and then sends
+  // the job's REs. Every imaged context must meet the size and Lovasz conditions as read back, and no OVERFLOW
+  // is allowed. The port rows that a job ignores go out as zeros rather than the model's random codes.
+  task automatic lll_word_limits();
+    if (!env.load_case("lll_word_limits")) return;
+    zero_ignored_ports();
+    env.re_after_readback = 1;
+    env.readback.check_conditions = 1;
+    env.readback.overflow_allowed = 0;
+    env.run_script();
+    if (env.readback.contexts_conditioned != env.tcase.pushes.size())
+      fail($sformatf("conditions checked on %0d contexts of %0d jobs", env.readback.contexts_conditioned,
+                     env.tcase.pushes.size()));
+  endtask
+
+  // Every phase must hold a single job whose matrices follow each other without framing errors.
+  function automatic void zero_ignored_ports();
+    int beat_in_matrix = 0;
+    int zeroed = 0;
+    foreach (env.tcase.ch_beats[i]) begin
+      int ports = -1;
+      int count = 0;
+      foreach (env.tcase.pushes[j])
+        if (env.tcase.pushes[j].phase == env.tcase.ch_beats[i].phase) begin
+          ports = int'(env.tcase.pushes[j].cfg[8:4]);
+          count++;
+        end
+      if (count != 1) begin
+        fail($sformatf("phase %0d has %0d jobs, expected one", env.tcase.ch_beats[i].phase, count));
+        return;
+      end
+      if (beat_in_matrix > ports) begin
+        env.tcase.ch_beats[i].data = '0;
+        zeroed++;
+      end
+      beat_in_matrix = env.tcase.ch_beats[i].last ? 0 : beat_in_matrix + 1;
+    end
+    note($sformatf("s_ch: %0d beats of ignored ports sent as zeros", zeroed));
   endfunction
 
   // HARD RESET SWEEP
@@ -124,6 +167,30 @@ class tb_tests;
   task automatic prep_paced();
     env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
     script("prep_paced");
+  endtask
+
+  // MATRIX LEAD
+  // Matrices of cap-heavy channels, the slowest to prepare, come at the target interval, and the first RE of
+  // each PRB is presented MATRIX_LEAD cycles after the last s_ch beat of its matrix (+matrix_lead=N to try
+  // another lead). Each job is one PRB of 84 REs, which s_re takes in one target interval, so the lead stays
+  // the same from PRB to PRB. No RE admission may wait for its context.
+  localparam int MATRIX_LEAD = 1100;
+
+  task automatic matrix_lead();
+    env.ch_matrix_period = TARGET_MATRIX_INTERVAL;
+    env.re_lead = MATRIX_LEAD;
+    void'($value$plusargs("matrix_lead=%d", env.re_lead));
+    script("matrix_lead");
+    $display("FIGURE lead_context_wait_slots=%0d", tb_env::context_wait_slots);
+    $display("FIGURE lead_runs_waited=%0d", tb_env::runs_waited);
+    if (tb_env::ready_admit_min >= 0)
+      $display("FIGURE lead_ready_to_admission_cycles min=%0d max=%0d", tb_env::ready_admit_min,
+               tb_env::ready_admit_max);
+    if (tb_env::runs_admitted == 0) fail("lead: the admission monitor saw no PRB run admitted");
+    else if (tb_env::context_wait_slots > 0)
+      fail($sformatf("lead: %0d of %0d PRB runs waited for their context from run %0d on, %0d admission slots lost",
+                     tb_env::runs_waited, tb_env::runs_admitted, tb_env::first_waited_run,
+                     tb_env::context_wait_slots));
   endtask
 
   // PREPARATION UNDER LOADS
@@ -240,6 +307,7 @@ class tb_tests;
   localparam int EdgeOffsets = 4;  // AR handshakes from one edge before the pulse to two after it
 
   typedef struct packed {
+    logic in_reset;  // rst_n low in this cycle or the one before
     logic ch_valid;
     logic ch_ready;
     logic re_valid;
@@ -256,11 +324,13 @@ class tb_tests;
   int edge_offsets_seen[4][EdgeOffsets];
 
   task automatic sample_ports();
+    logic previous_rst_n = env.sys.rst_n;
     while (sampling) begin
       @(posedge env.sys.clk);
-      port_samples[env.sys.cycle] = '{env.ch.vif.tvalid, env.ch.vif.tready, env.re.vif.tvalid, env.re.vif.tready,
-                                      env.apr_vif.tvalid, env.apr_vif.tready, env.llr_vif.tvalid,
-                                      env.llr_vif.tready};
+      port_samples[env.sys.cycle] = '{!env.sys.rst_n || !previous_rst_n, env.ch.vif.tvalid, env.ch.vif.tready,
+                                      env.re.vif.tvalid, env.re.vif.tready, env.apr_vif.tvalid,
+                                      env.apr_vif.tready, env.llr_vif.tvalid, env.llr_vif.tready};
+      previous_rst_n = env.sys.rst_n;
     end
   endtask
 
@@ -276,8 +346,9 @@ class tb_tests;
   // The codes that the interface note allows in a cycle of each wait. A stream that presents no beat is waited
   // on while its ready is high. With its ready low the block takes no beat anyway, so the code may also be 0.
   // While the second matrix streams in with an RE of its PRB presented, the job waits on none of the streams or
-  // on its context.
+  // on its context. The code is 0 in a cycle in which the block is in reset.
   static function automatic bit code_allowed(int stream, port_sample_t sample, int code);
+    if (sample.in_reset) return code == 0;
     case (stream)
       EdgeCh: return sample.ch_valid ? (code == 0 || code == 4) : (code == 1 || (!sample.ch_ready && code == 0));
       EdgeRe: return sample.re_valid ? code == 0 : (code == 2 || (!sample.re_ready && code == 0));
@@ -287,9 +358,9 @@ class tb_tests;
   endfunction
 
   static function automatic string sample_text(port_sample_t sample);
-    return $sformatf("valid and ready s_ch %0b%0b s_re %0b%0b s_apr %0b%0b m_llr %0b%0b", sample.ch_valid,
+    return $sformatf("valid and ready s_ch %0b%0b s_re %0b%0b s_apr %0b%0b m_llr %0b%0b%s", sample.ch_valid,
                      sample.ch_ready, sample.re_valid, sample.re_ready, sample.apr_valid, sample.apr_ready,
-                     sample.llr_valid, sample.llr_ready);
+                     sample.llr_valid, sample.llr_ready, sample.in_reset ? " in reset" : "");
   endfunction
 
   function automatic void set_stall(int stream, bit stall);

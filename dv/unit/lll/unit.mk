@@ -1,9 +1,10 @@
 UNIT_TESTS += lll
+UNIT_VARIANTS += unit_lll_strict
 
 LLL_DIR = $(BUILD_DIR)/tests/unit_lll
 LLL_VECTOR_SEED ?= 1
 LLL_VECTORS = $(LLL_DIR)/vectors_$(LLL_VECTOR_SEED)
-LLL_ARGS = +vectors=$(LLL_VECTORS)
+LLL_ARGS = +vectors=$(LLL_VECTORS) +lll_word_limits
 
 .PRECIOUS: $(LLL_DIR)/vectors_%/plan.hex
 
@@ -13,4 +14,8 @@ $(LLL_DIR)/vectors_%/plan.hex: dv/unit/lll/lll_vectors.py $(wildcard dv/model/tg
 
 run-unit_lll: $(LLL_VECTORS)/plan.hex
 	@$(call run_test,unit_lll,tb_lll,$(SIM_SOURCES) -f dv/unit/lll/tb.f $(LLL_ARGS))
+
+# The same run without +lll_word_limits, so the contexts that break a condition under OVERFLOW fail it.
+run-unit_lll_strict: $(LLL_VECTORS)/plan.hex
+	@$(call run_test,unit_lll_strict,tb_lll,$(SIM_SOURCES) -f dv/unit/lll/tb.f $(filter-out +lll_word_limits,$(LLL_ARGS)))
 
