@@ -3,7 +3,7 @@ Verification
 
 Expected values come from one bit-true transaction model in Python and NumPy (``dv/model``), written from the interface specification and the numerics note without reading the RTL. The model turns a test case (``dv/tests/cases/*.json``) into the stimulus of the three input streams, the host's register script and the expected m_llr beats. The SystemVerilog testbench (``dv/tb``) plays the stimulus through its plant models and compares every output beat with the model's. Where the RTL and the model disagree, the specification decides which one is fixed.
 
-The testbench runs in the simulator, and it must also build in the open simulator that measures coverage (tools/README.rst). Every top-level test starts from a random two-state state of the design, so nothing relies on initial values, and runs with every assertion of the bound checkers on.
+The testbench runs in the simulator, and it must also build in the open simulator that measures coverage (tools/README.rst). Every top-level test starts from a random two-state state of the design, so nothing relies on initial values, and runs with every assertion of the bound checkers on from its first clock edge. Before that edge the units' reset registers hold their random start values, so the assertions of the design are off until it has loaded ``rst_n`` into them.
 
 Plant models
 ------------
@@ -18,7 +18,7 @@ Checkers
 
 Bound checkers with concurrent assertions sit on every handshake, FIFO and invariant:
 
-* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it (``dv/tb/tb_port_checker.sv``);
+* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it, and every source keeping a beat that is not taken until ``rst_n`` falls (``dv/tb/tb_port_checker.sv``). Ingress sees a beat withdrawn at ``rst_n`` a cycle before its own reset, so its checker compares only a beat that is still presented;
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
 * reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless CAP or DEGENERATE is set, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker (``rtl/tgl_lll_check.sv``) asserts the two conditions on every context with the same exemptions;
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);

@@ -16,8 +16,11 @@ module tb_port_checker #(
   input logic         s_axil_rready,
   input logic [31:0]  s_axil_rdata,
   input logic [1:0]   s_axil_rresp,
+  input logic         s_ch_tvalid,
   input logic         s_ch_tready,
+  input logic         s_re_tvalid,
   input logic         s_re_tready,
+  input logic         s_apr_tvalid,
   input logic         s_apr_tready,
   input logic         m_llr_tvalid,
   input logic         m_llr_tready,
@@ -67,6 +70,25 @@ module tb_port_checker #(
   assert_valid_after_reset :
   assert property (@(posedge clk) !rst_n ##1 rst_n |-> !m_llr_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else fail("m_llr_tvalid, bvalid, rvalid or irq is high in the first cycle with rst_n high after a reset");
+
+  // SOURCES
+  // A source keeps a beat that is not taken until rst_n falls. Ingress sees the beat go a cycle before its
+  // own reset, so this rule is checked here, against rst_n itself. The check samples at the falling edge,
+  // because the sources withdraw their beats at the rising edge that drives rst_n low.
+  logic ch_held;
+  logic re_held;
+  logic apr_held;
+
+  always_ff @(negedge clk) begin
+    ch_held  <= rst_n && s_ch_tvalid && !s_ch_tready;
+    re_held  <= rst_n && s_re_tvalid && !s_re_tready;
+    apr_held <= rst_n && s_apr_tvalid && !s_apr_tready;
+  end
+
+  assert_sources_held :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      (ch_held |-> s_ch_tvalid) and (re_held |-> s_re_tvalid) and (apr_held |-> s_apr_tvalid))
+  else fail("a source withdrew a beat before it was taken");
 
   assert_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -138,6 +138,16 @@ module tb_top;
     end
   end
 
+  // POWER-UP
+  // The reset registers of the units hold unknown values until the first clock edge loads rst_n, so
+  // the assertions of the design start after that edge.
+  initial begin
+    $assertoff(0, dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
   // TEST
   initial begin
     string test_name;
