@@ -178,6 +178,11 @@ rescore-ber-full:
 accuracy-full:
 	cd dv/model && python3 accuracy.py --mode full --bound
 
+# Reduction status and widest words over random 8 x 8 channels, outside the test command
+.PHONY: lll-survey
+lll-survey:
+	cd dv/model && python3 lll_survey.py --channels 20000
+
 # $(call run_script,NAME,COMMAND)
 define run_script
 mkdir -p $(RESULTS_DIR) $(BUILD_DIR)/tests/$(1); \

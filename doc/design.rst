@@ -342,12 +342,12 @@ The reset is timed in three parts:
 
 The synthesis of the whole design is flat and has no unit pins, so ``make synth`` checks the 30 % share where the net of each reset register ends instead. It follows the net through buffers and inverters to the first other cells, which lie inside the unit, and fails if the latest arrival there is later than 30 % of the period. A net that meets the share at its ends meets it at the unit's pin, which lies before them. Where a unit first combines the reset with its datapath reset, the net ends at that gate. The net of the QR array ends at the AND of the datapath reset in ``tgl_top``, and the wire behind that AND is checked only within the clock. The arrivals rest on the wire estimate of synthesis, and the distance from a reset register to its unit is set by a layout of the top level, which no row provides.
 
-``make synth-full`` met the clock with 39 ps to spare by the estimate, and its ``reset.rpt`` gives these figures under ideal clocks:
+``make synth-full`` at 3519ad3 met the clock with 16 ps to spare by the estimate, and its ``reset.rpt`` gives these figures under ideal clocks:
 
-* The worst path from a reset register has 935.6 ps of slack. It runs from the register of ingress through channel ingress and the ``advance`` of its job table client to a window slot of the job table.
-* The latest arrival at the end of a reset net is 317.1 ps (ingress, 28 ends), against the budget of 813.8 ps. The register unit follows with 281.2 ps at 434 ends and the tree search with 210.3 ps at 225 ends, and every other net ends at one to three gates by 108.4 ps.
+* The worst path from a reset register has 993.5 ps of slack. It runs from the register of the reduction through the reduction's ready into the output register of the QR array.
+* The latest arrival at the end of a reset net is 328.8 ps (register unit, 428 ends), against the budget of 813.8 ps. Channel and RE ingress follow with 264.4 ps at 31 ends and the tree search with 215.8 ps at 208 ends, and every other net ends at one to three gates by 108.4 ps.
 
-The net of the register unit ends latest in the two other builds, at 642.9 ps (397 ends, ``make synth-nolr``) and 455.5 ps (399 ends, ``make synth-noiter``), which met the clock with 89 ps and 47 ps to spare. Its arrival moves by hundreds of picoseconds between builds of nearly the same logic, so it is the one to watch.
+The net of the register unit also ends latest in ``make synth-nolr`` at 3519ad3, at 540.0 ps (373 ends), which met the clock with 41 ps to spare. Its arrival moves by hundreds of picoseconds between builds of nearly the same logic, so it is the one to watch.
 
 Soft reset
 ----------
@@ -430,7 +430,9 @@ group_tinv_row  output  128 of 128      325       340       340     1,075
 
 The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
-The unit with 18-bit entries does not pass its layout. ``make pnr-lll_final`` synthesized it to 181,990 cells, of which 14,925 are registers, and the synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. The die grew to 355 um square at 20 %, and the repair after global routing left 133 ps of setup slack at WC. Detailed routing ended with 110 violations (37 shorts on M2 and M4, the rest spacing and end-of-line rules on M2 and M4) in about 40 places under the pins of the north edge, so extraction refused the layout and the run has no routed timing, no proof and no abstract.
+The unit with 18-bit entries does not pass its layout. ``make pnr-lll_final`` on the RTL of deffaf8 synthesized it to 181,990 cells, of which 14,925 are registers, and the synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. The die grew to 355 um square at 20 %, and the repair after global routing left 133 ps of setup slack at WC. Detailed routing ended with 110 violations (37 shorts on M2 and M4, the rest spacing and end-of-line rules on M2 and M4) in about 40 places under the pins of the north edge, so extraction refused the layout and the run has no routed timing, no proof and no abstract.
+
+A second run at 17 % utilization (``make pnr-lll_final PNR_UTIL_lll_final=17``, same RTL) did worse. Global routing stayed 55,377 tracks over after its repair, and detailed routing still held 500 violations after 99 iterations, when the run was stopped. The congestion sits under the pins, whose count fixes the die edge, so a lower utilization only spreads the cells. The next step is a second copy of the reciprocal register for the kept row, which halves the fan-out of the worst path of the synthesis estimate. It was not tried.
 
 The layout figures below are those of the unit at 32d28f9, which held R in 16 bits and formed the row sum of ``T^-1``. As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
 

@@ -74,21 +74,19 @@ module tb_port_checker #(
   // SOURCES
   // A source keeps a beat that is not taken until rst_n falls. Ingress sees the beat go a cycle before its
   // own reset, so this rule is checked here, against rst_n itself. The check samples at the falling edge,
-  // because the sources withdraw their beats at the rising edge that drives rst_n low.
+  // because the sources withdraw their beats at the rising edge that drives rst_n low, and it is a plain
+  // check rather than a property, so that the random start of the held flags is never compared.
   logic ch_held;
   logic re_held;
   logic apr_held;
 
   always_ff @(negedge clk) begin
+    if (rst_n && ((ch_held && !s_ch_tvalid) || (re_held && !s_re_tvalid) || (apr_held && !s_apr_tvalid)))
+      fail("a source withdrew a beat before it was taken");
     ch_held  <= rst_n && s_ch_tvalid && !s_ch_tready;
     re_held  <= rst_n && s_re_tvalid && !s_re_tready;
     apr_held <= rst_n && s_apr_tvalid && !s_apr_tready;
   end
-
-  assert_sources_held :
-  assert property (@(negedge clk) disable iff (!rst_n)
-      (ch_held |-> s_ch_tvalid) and (re_held |-> s_re_tvalid) and (apr_held |-> s_apr_tvalid))
-  else fail("a source withdrew a beat before it was taken");
 
   assert_known :
   assert property (@(posedge clk) disable iff (!rst_n)
