@@ -947,10 +947,13 @@ class tb_env;
         return;
       end
     end
-    host.status(status);
+    // The rescore job asks for its a priori LLRs only once the store job ahead has written its entries, which
+    // can follow the start of the hold by a few cycles, so STATUS is read until it shows the wait.
+    do begin
+      host.status(status);
+    end while (int'(status[6:4]) != 3 && ldpc.decoding);
     note($sformatf("STATUS 0x%08h while the decoder holds its a priori LLRs", status));
-    if (!ldpc.decoding) fail("the decoding time ended before STATUS was read");
-    else if (int'(status[6:4]) != 3)
+    if (int'(status[6:4]) != 3)
       fail($sformatf("STATUS waits on %0d with a rescore job short of its a priori LLRs, expected 3 (s_apr)",
                      status[6:4]));
   endtask
