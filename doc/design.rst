@@ -147,13 +147,13 @@ offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         416
 reduction at the cap of 16, last QR beat to last    600         546 bound,
-reduced beat                                                    527 seen
+reduced beat                                                    530 seen
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
 total                                               1,024       1,024 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 527 cycles seen in the reduction (``make run-unit_lll`` at 8af7ac6). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 269 cycles on average back to back (``make run-unit_lll`` at 8af7ac6). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 530 cycles seen in the reduction (``make run-unit_lll`` at 345db80). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``make run-unit_lll`` at 345db80). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
 
 The registers that the layout of the QR array needs (see QR array) made the array 6 cycles longer, because the step from one boundary row to the next grew from 18 to 19 cycles and stage 7 now starts 133 cycles after its row instead of 127. We took 2 cycles back inside the array: a row now goes straight into the row registers, and the last diagonal is rounded on its way into the reciprocal unit rather than in a register of its own. That left the chain at 1,025 cycles, one above the requirement. We found no further cycle inside the array, so the reduction engine now starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The chain comes to 1,024 cycles. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
 
@@ -305,7 +305,7 @@ A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 546 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 527 cycles against the bound of 546 (``make run-unit_lll`` at 8af7ac6). We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 530 cycles against the bound of 546 (``make run-unit_lll`` at 345db80, in the test command of ``.ci/run``). We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
