@@ -277,7 +277,7 @@ Reduction latency
 
 The latency of the reduction, from the last QR beat in to the last reduced beat out, follows from the events of the context's loop. With the QR beats arriving back to back and the output never held, a context of ``n`` real dimensions leaves after
 
-``2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 37 + a``
+``max(2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 37 + a, 44)``
 
 cycles, where the events cost:
 
@@ -299,13 +299,15 @@ n - 1  final size reduction group, with or without overflow            4
 a      wait for the engine's group slot                                0 to 3
 =====  ==============================================================  ========
 
-The other 37 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 42 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends. It waits in its drain state only while the rotation of its Q rows is still running, which the formula leaves out and which no context of ``unit_lll`` showed.
+The other 37 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 42 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends, unless it has to wait in its drain state. It waits there until the last beat of its context has been taken, and while the rotation of its Q rows is still running.
 
-A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 40`` cycles, which is 546 at ``n = 16`` and ``C = 16``.
+The wait for the last beat sets a floor of 44 cycles, because the unload then starts two cycles after that beat and takes 42 cycles. Only a one-layer context (``n = 2``) reaches it. Its loop makes a single pass without a swap, so the sum comes to 43 when its group takes the first slot (``a = 0``). Its final size reduction then ends in the cycle of the last beat, and the context leaves at 44 cycles. The formula leaves out the wait for the rotation, which no context of ``unit_lll`` showed.
+
+A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 40`` cycles, which is 546 at ``n = 16`` and ``C = 16``. The least value of this bound is 46 cycles, at ``n = 2`` and ``C = 0``, so the floor never raises it.
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 546 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval and back-to-back phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group or a slot wait of 3 was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 530 cycles against the bound of 546 (``make run-unit_lll`` at 345db80, in the test command of ``.ci/run``). We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The event phase constructs the cases that the other phases leave to the seed. It holds eight one-layer contexts and a two-layer context with a swap at ``k = 1``, sent 336 cycles apart. The testbench delays each of them by up to 3 cycles so that its group meets a planned slot wait, which gives every slot wait to one-layer contexts on both engines, and fails a context that misses its plan. The one-layer contexts with a slot wait of 0 leave at the floor. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group, a slot wait of 3 or a context at the floor was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 530 cycles against the bound of 546 (``make run-unit_lll`` at 345db80, in the test command of ``.ci/run``). We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------

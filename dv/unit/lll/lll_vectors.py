@@ -29,7 +29,9 @@ SIGMA_PART_FRAC = 20
 ZERO_ROW_UPPER = [[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0], [0, 0, 0, 1000, 0, 0],
                   [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 1000]]
 
-PHASES = ("random", "interval", "back_to_back", "hard_reset", "datapath_reset")
+EVENT_ONE_LAYER = 8  # a context of each engine at every slot wait
+
+PHASES = ("random", "interval", "back_to_back", "hard_reset", "datapath_reset", "events")
 TIMING_FIELDS = ("levels", "passes", "first_swaps", "later_swaps", "waits", "saturated", "skipped")
 
 
@@ -265,6 +267,14 @@ def plan(rng):
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
+
+    # The testbench delays each context of this phase to the slot wait it plans, and a one-layer context
+    # that waits for no slot meets the unload floor. The last context swaps at k = 1, which the slow
+    # channels rarely do.
+    for n in range(EVENT_ONE_LAYER):
+        phases["events"].append(spec("rayleigh", 1, (1, 2, 4, 16, 3, 8, 12, 1)[n], n % 4,
+                                     int(SIGMA2_CODES[n % len(SIGMA2_CODES)]), 16))
+    phases["events"].append(spec("heavy", 2, 4, QPSK, 16, 16, "first_swaps"))
     return phases
 
 
@@ -379,8 +389,11 @@ def main(argv=None):
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
     phases = plan(rng)
-    built = {name: build(rng, phases[name]) for name in PHASES}
+    built = {name: build(rng, phases[name]) for name in PHASES if name != "events"}
     built["interval"] += worst(rng, WORST_DRAWS, WORST_CONTEXTS)
+    # The event phase draws its channels from a generator of its own, so the other phases do not
+    # depend on it.
+    built["events"] = build(np.random.default_rng([args.seed, 1]), phases["events"])
     items = [item for name in PHASES for item in built[name]]
     write(args.out, rng, built, items)
     print(summary(items))

@@ -34,14 +34,18 @@ module tb_lll;
   } events_t;
 
   localparam int TIMING_W = $bits(events_t);
+  localparam int SLOT_WAITS = 4;
+  // An engine unloads no sooner than the second cycle after the last beat of its context.
+  localparam int UNLOAD_FLOOR = 2 + OUT_BEATS;
 
   // PHASES
-  localparam int PHASES = 5;
+  localparam int PHASES = 6;
   localparam int PHASE_RANDOM = 0;
   localparam int PHASE_INTERVAL = 1;
   localparam int PHASE_BACK_TO_BACK = 2;
   localparam int PHASE_HARD_RESET = 3;
   localparam int PHASE_DATAPATH_RESET = 4;
+  localparam int PHASE_EVENTS = 5;  // contexts sent at planned slot waits
   localparam int RESET_CONTEXT = 2;  // context of a reset phase cut by its reset
   localparam int RESET_BEAT = 20;
 
@@ -74,7 +78,8 @@ module tb_lll;
     if (contexts < 1 || contexts > MAX_CONTEXTS)
       $fatal(1, "tb_lll: %0d contexts in %s", contexts, vector_dir);
     if (phase_count[PHASE_INTERVAL] < SLOW_CONTEXTS || phase_count[PHASE_BACK_TO_BACK] < SLOW_CONTEXTS
-        || phase_count[PHASE_HARD_RESET] <= RESET_CONTEXT + 1 || phase_count[PHASE_DATAPATH_RESET] <= RESET_CONTEXT + 1)
+        || phase_count[PHASE_HARD_RESET] <= RESET_CONTEXT + 1 || phase_count[PHASE_DATAPATH_RESET] <= RESET_CONTEXT + 1
+        || phase_count[PHASE_EVENTS] < 2 * SLOT_WAITS)
       $fatal(1, "tb_lll: phases too short in %s", vector_dir);
     $readmemh({vector_dir, "/hdr.hex"}, hdr_mem, 0, contexts - 1);
     $readmemh({vector_dir, "/in.hex"}, in_mem, 0, contexts * IN_BEATS - 1);
@@ -162,7 +167,9 @@ module tb_lll;
   longint previous_out_last;
   int timed;
   int timed_mismatches;
-  int slot_waits_seen[4];
+  int slot_waits_seen[SLOT_WAITS];
+  int planned_wait[MAX_CONTEXTS];  // slot wait that the send of an event context aims at, or -1
+  int floor_seen;
   logic sending;
   int ready_percent;
   int hold_cycles;
@@ -261,6 +268,13 @@ module tb_lll;
           send_context(c, 0, -1, 1'b0);
         end
         PHASE_BACK_TO_BACK: send_context(c, 0, -1, 1'b0);
+        PHASE_EVENTS: begin
+          if (n == 0) start = cycle;
+          while (cycle < start + longint'(n) * MATRIX_INTERVAL) @(negedge clk);
+          planned_wait[c] = (n / 2) % SLOT_WAITS;
+          repeat (send_delay(c, planned_wait[c])) @(negedge clk);
+          send_context(c, 0, -1, 1'b0);
+        end
         default: begin
           send_context(c, 10, (n == RESET_CONTEXT) ? RESET_BEAT : -1,
                        phase == PHASE_DATAPATH_RESET);
@@ -291,6 +305,7 @@ module tb_lll;
     timed = 0;
     timed_mismatches = 0;
     slot_waits_seen = '{0, 0, 0, 0};
+    floor_seen = 0;
     previous_out_last = -1000;
     engine_turn = 1'b0;
     release_cycle = 0;
@@ -298,6 +313,7 @@ module tb_lll;
       checked_ok[c] = 1'b0;
       in_engine[c] = 1'b0;
       held[c] = 1'b0;
+      planned_wait[c] = -1;
       in_release[c] = 0;
       out_status[c] = '0;
       in_last_cycle[c] = 0;
@@ -319,6 +335,9 @@ module tb_lll;
     run_phase(PHASE_HARD_RESET);
     wait_idle();
     run_phase(PHASE_DATAPATH_RESET);
+    wait_idle();
+    ready_percent = 100;
+    run_phase(PHASE_EVENTS);
     wait_idle();
     sending = 1'b0;
     repeat (20) @(negedge clk);
@@ -458,7 +477,8 @@ module tb_lll;
   // a swap at k >= 2 adds 20 and one at k = 1 adds 24 (the reciprocal of row 0), a reciprocal wait 2,
   // and a loop that ends on a saturating swap waits 16 for the rotated rows. The final size reduction
   // starts 3 cycles after the last pass, waits 0 to 3 for its engine's slot, and takes 4 cycles a
-  // group. Unload and the output register take 43 more.
+  // group. Unload and the output register take 43 more, but the unload waits for the last beat, so
+  // a one-layer context that takes its first slot leaves at the floor of 44 instead of 43.
   function automatic events_t events_of(input int c);
     return events_t'(timing_mem[c]);
   endfunction
@@ -472,32 +492,60 @@ module tb_lll;
     return loop_cycles(events) + 4 * int'(events.levels) + 33;
   endfunction
 
+  function automatic int formula_latency(input events_t events, input int slot_wait);
+    int latency;
+    latency = latency_without_slot(events) + slot_wait;
+    return latency < UNLOAD_FLOOR ? UNLOAD_FLOOR : latency;
+  endfunction
+
   // A loop at cap C makes at most C swaps in at most n - 1 + 2C passes, with at most one wait a swap.
   function automatic int worst_latency(input int levels, input int cap);
     return 6 * (levels - 1) + 26 * cap + 40;
   endfunction
 
-  function automatic logic paced(input int c);
-    return (c >= phase_first[PHASE_INTERVAL] && c < phase_first[PHASE_INTERVAL] + phase_count[PHASE_INTERVAL])
-        || (c >= phase_first[PHASE_BACK_TO_BACK] &&
-            c < phase_first[PHASE_BACK_TO_BACK] + phase_count[PHASE_BACK_TO_BACK]);
+  function automatic logic in_phase(input int c, input int phase);
+    return c >= phase_first[phase] && c < phase_first[phase] + phase_count[phase];
   endfunction
 
-  // The engine of a context issues final groups in cycles 2e mod 4 after the reset, and the context
-  // leaves no earlier than 42 cycles after the one before it.
+  function automatic logic paced(input int c);
+    return in_phase(c, PHASE_INTERVAL) || in_phase(c, PHASE_BACK_TO_BACK) || in_phase(c, PHASE_EVENTS);
+  endfunction
+
+  // The engine of a context issues final groups in cycles 2e mod 4 after the reset.
+  function automatic int slot_wait_of(input longint last_beat, input events_t events, input logic engine,
+                                      input longint release_at);
+    longint group_start;
+    group_start = last_beat + longint'(loop_cycles(events)) - 8;
+    return int'(((longint'(2 * int'(engine)) - (group_start - release_at)) % 4 + 4) % 4);
+  endfunction
+
+  // Cycles to hold back the first beat of context c so that it meets the planned slot wait. Its beats
+  // are taken back to back from this cycle on, by the engine in turn.
+  function automatic int send_delay(input int c, input int wait_cycles);
+    int wait_now;
+    wait_now = slot_wait_of(cycle + IN_BEATS - 1, events_of(c), engine_turn, release_cycle);
+    return ((wait_now - wait_cycles) % SLOT_WAITS + SLOT_WAITS) % SLOT_WAITS;
+  endfunction
+
+  // A context leaves no earlier than 42 cycles after the one before it.
   task automatic check_latency(input int c);
     events_t events;
-    longint group_start;
     longint due;
     int slot_wait;
 
     events = events_of(c);
-    group_start = in_last_cycle[c] + longint'(loop_cycles(events)) - 8;
-    slot_wait = int'(((longint'(2 * int'(in_engine[c])) - (group_start - in_release[c])) % 4 + 4) % 4);
-    due = in_last_cycle[c] + longint'(latency_without_slot(events) + slot_wait);
+    slot_wait = slot_wait_of(in_last_cycle[c], events, in_engine[c], in_release[c]);
+    due = in_last_cycle[c] + longint'(formula_latency(events, slot_wait));
     held[c] = due < previous_out_last + OUT_BEATS;
-    if (held[c]) due = previous_out_last + OUT_BEATS;
-    else slot_waits_seen[slot_wait]++;
+    if (held[c]) begin
+      due = previous_out_last + OUT_BEATS;
+    end else begin
+      slot_waits_seen[slot_wait]++;
+      if (latency_without_slot(events) + slot_wait < UNLOAD_FLOOR) floor_seen++;
+    end
+    if (planned_wait[c] >= 0 && (held[c] || slot_wait != planned_wait[c]))
+      fail($sformatf("context %0d met slot wait %0d%s, planned %0d", c, slot_wait,
+                     held[c] ? " behind the context ahead" : "", planned_wait[c]));
     timed++;
     if (cycle != due) begin
       timed_mismatches++;
@@ -617,17 +665,17 @@ module tb_lll;
       mat_hdr_t hdr;
       events = events_of(c);
       hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
-      if (hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && latency_without_slot(
-              events
-          ) + 3 > worst_latency(
+      if (hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && formula_latency(
+              events, SLOT_WAITS - 1
+          ) > worst_latency(
               int'(events.levels), int'(hdr.swap_cap)
           ))
         fail($sformatf(
              "context %0d: events of %0d cycles above the bound %0d of its cap %0d",
              c,
-             latency_without_slot(
-                 events
-             ) + 3,
+             formula_latency(
+                 events, SLOT_WAITS - 1
+             ),
              worst_latency(
                  int'(events.levels), int'(hdr.swap_cap)
              ),
@@ -642,10 +690,10 @@ module tb_lll;
       held_seen += int'(held[c]);
     end
     $display(
-        "tb_lll: %0d paced contexts timed, %0d off their events; with swaps at k = 1 %0d, above %0d, waits %0d, saturated %0d, overflowing groups %0d; slot waits 0 to 3 %0d %0d %0d %0d, held behind the context ahead %0d",
+        "tb_lll: %0d paced contexts timed, %0d off their events; with swaps at k = 1 %0d, above %0d, waits %0d, saturated %0d, overflowing groups %0d; slot waits 0 to 3 %0d %0d %0d %0d, at the unload floor %0d, held behind the context ahead %0d",
         timed, timed_mismatches, first_swaps_seen, later_swaps_seen, waits_seen, saturated_seen,
         skipped_seen, slot_waits_seen[0], slot_waits_seen[1], slot_waits_seen[2],
-        slot_waits_seen[3], held_seen);
+        slot_waits_seen[3], floor_seen, held_seen);
     $display("tb_lll: latency bound %0d at the default cap, budget %0d", worst_latency(
              MAX_LEVELS, DEFAULT_SWAP_CAP), LLL_BUDGET);
     if (worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP) > LLL_BUDGET)
@@ -664,14 +712,14 @@ module tb_lll;
                MAX_LEVELS, DEFAULT_SWAP_CAP
            )
            ));
-    if (timed != phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK])
+    if (timed != phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK] + phase_count[PHASE_EVENTS])
       fail($sformatf(
            "%0d of %0d paced contexts timed",
            timed,
-           phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK]
+           phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK] + phase_count[PHASE_EVENTS]
            ));
     if (first_swaps_seen == 0 || later_swaps_seen == 0 || waits_seen == 0 || saturated_seen == 0 ||
-        skipped_seen == 0 || slot_waits_seen[3] == 0)
+        skipped_seen == 0 || slot_waits_seen[3] == 0 || floor_seen == 0)
       fail("a latency event was never timed");
 
     if (latency_worst > LLL_LAT_MAX)
