@@ -116,8 +116,8 @@ run-top_$(1)_%:
 $(call tb_case_out,$(1))/%/host.txt: $(TB_CASE_DIR)/%.json $(TB_MODEL_SOURCES)
 	@mkdir -p $(call tb_case_out,$(1))
 	@rm -f $$@
-	@cd $(TB_MODEL_DIR) && python3 -m tgl_model.top $(CURDIR)/$$< --out $(CURDIR)/$(call tb_case_out,$(1)) \
-	  $$(call tb_model_flags,$(1)) > $(CURDIR)/$(call tb_case_out,$(1))/$$*.log 2>&1 \
+	@cd $(TB_MODEL_DIR) && python3 -m tgl_model.top $(CURDIR)/$$< --out $(abspath $(call tb_case_out,$(1))) \
+	  $$(call tb_model_flags,$(1)) > $(abspath $(call tb_case_out,$(1)))/$$*.log 2>&1 \
 	  || { echo "model failed on case $$* for build $(1), see $(call tb_case_out,$(1))/$$*.log"; }
 endef
 $(foreach build,$(BUILD_NAMES),$(eval $(call tb_build_rules,$(build))))
