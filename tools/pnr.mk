@@ -9,17 +9,19 @@ PNR_ALIGN_SCRIPT := tools/pnr_align.tcl
 # Run after detailed routing for the units whose row sets PNR_ROUTED_HOLD_MARGIN
 PNR_ROUTED_REPAIR_SCRIPT := tools/pnr_routed_repair.tcl
 # $(call pnr_flow,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,TARGETS)
+# WORK_HOME, NETLIST and FLOW_RESULTS may be shell variables of the recipe, so the shell makes them absolute.
+pnr_shell_path = "$$(realpath -m $(1))"
 pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
-  WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) NUM_CORES=$(PNR_CORES) \
+  WORK_HOME=$(call pnr_shell_path,$(2)) PNR_UNIT=$(3) SYNTH_NETLIST_FILES=$(call pnr_shell_path,$(4)) NUM_CORES=$(PNR_CORES) \
   POST_FLOORPLAN_TCL=$(abspath $(PNR_ALIGN_SCRIPT)) \
   $(if $(PNR_ROUTED_HOLD_MARGIN_$(3)),POST_DETAIL_ROUTE_TCL=$(abspath $(PNR_ROUTED_REPAIR_SCRIPT))) \
-  OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(abspath $(5))/1_2_yosys.v -o $(abspath $(5))/1_2_yosys.sdc $(6)
+  OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(call pnr_shell_path,$(5))/1_2_yosys.v -o $(call pnr_shell_path,$(5))/1_2_yosys.sdc $(6)
 # $(call pnr_script,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,SCRIPT): an OpenROAD script in the flow's environment
 pnr_script = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(6)))
 # $(call pnr_abstract,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS): the stock flow's abstract of the routed
 # unit, a LEF view and a timing model per corner. The final files are passed with -o, since make would
 # otherwise merge the GDS again.
-pnr_abstract = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),$(foreach file,gds def v sdc,-o $(abspath $(5))/6_final.$(file)) \
+pnr_abstract = $(call pnr_flow,$(1),$(2),$(3),$(4),$(5),$(foreach file,gds def v sdc,-o $(call pnr_shell_path,$(5))/6_final.$(file)) \
   generate_abstract)
 # $(call pnr_abstract_files,FLOW_RESULTS,TOP): LEF first, then one Liberty file per corner of PNR_CORNERS
 pnr_abstract_files = $(1)/$(2).lef $(foreach corner,$(PNR_CORNERS),$(1)/$(2)_$(corner).lib)
