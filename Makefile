@@ -178,10 +178,17 @@ rescore-ber-full:
 accuracy-full:
 	cd dv/model && python3 accuracy.py --mode full --bound
 
-# Reduction status and widest words over random 8 x 8 channels, outside the test command
+# Channels and REs that the clamp of the lattice bounds puts out of the search's reach, and the 8 x 8 256-QAM
+# BER against a clamp of 255. BOUND_CLAMP_ARGS takes further options, for example --channels 2000.
+.PHONY: bound-clamp
+bound-clamp:
+	cd dv/model && python3 bound_clamp.py --ber $(BOUND_CLAMP_ARGS)
+
+# Reduction status and widest words over random 8 x 8 channels, outside the test command. LLL_SURVEY_ARGS
+# takes further options, for example --population wide --cap 16 255 --channels 200000.
 .PHONY: lll-survey
 lll-survey:
-	cd dv/model && python3 lll_survey.py --channels 20000
+	cd dv/model && python3 lll_survey.py --channels 20000 $(LLL_SURVEY_ARGS)
 
 # $(call run_script,NAME,COMMAND)
 define run_script

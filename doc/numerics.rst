@@ -202,6 +202,8 @@ With the reduction, for each level ``l < n`` and the job's ``Omega' = [wmin, wma
 
 Each bound is then clamped to ``[-127, 127]``, the range of the lattice integers of the search, so ``zmin_l = max(zmin_l, -127)`` and ``zmax_l = min(zmax_l, 127)``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
 
+The search cannot reach a transmitted point whose lattice integer at some level lies beyond the clamp. At a cap of 16 we see it only at 256-QAM. Over 20,000 random channels of each shape from 10 to 35 dB, a bound passes the clamp in 19 channels with 8 layers and 8 ports, 4 with 4 layers and 4 ports and none with 8 layers and 16 ports, and the point lies outside in 28 of 20 million REs drawn on the 4-layer channels and in none drawn on the others. A clamp of 255 leaves the BER of 8 layers and 8 ports at K = 8 unchanged from 24 to 32 dB (``make bound-clamp``).
+
 Context store
 -------------
 
