@@ -1,5 +1,5 @@
 set options [dict create -params {} -blackboxes {} -box_names modules -dont_use {} -threads 1 -derate 0 -stages 0 \
-  -port_check 0 -reset_registers {} -reset_share 0]
+  -port_check 0 -reset_registers {} -reset_count 0 -reset_through {} -reset_share 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -76,7 +76,9 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.
 
 # PORT TIMING
 # A port reads a slack of 1e30 when no timed path starts or ends at it. Such a port is listed as
-# untimed if a path reaches it at all, and the make rule fails unless the count is 0.
+# untimed if a path reaches it at all, and the make rule fails unless the count is 0. Synthesis times no
+# hold, so tools/port_hold.tcl checks the minimum delays on the written netlist and skips the ports that
+# are listed here as having no path.
 if {[dict get $options -port_check]} {
   set untimed 0
   set report [open $out/ports.rpt w]
@@ -105,6 +107,7 @@ if {[dict get $options -port_check]} {
 # The worst slack of the paths from each reset register under ideal clocks, as in timing.rpt, and the worst
 # of those paths in reset_paths.rpt.
 if {[llength [dict get $options -reset_registers]] > 0} {
+  source [file join [file dirname [info script]] reset_budget.tcl]
   set registers [get_cells -quiet [dict get $options -reset_registers]]
   if {[llength $registers] == 0} {
     error "synth.tcl: no reset register matches [dict get $options -reset_registers]"
@@ -122,10 +125,10 @@ if {[llength [dict get $options -reset_registers]] > 0} {
       incr untimed
     }
   }
-  puts $report "reset registers [llength $registers]"
   puts $report "reset untimed registers $untimed"
   puts $report [format "reset worst slack %.1f" $worst]
   close $report
+  report_reset_count $registers [dict get $options -reset_count] $out/reset.rpt
   report_checks -from $registers -path_count 20 > $out/reset_paths.rpt
 
   # The budget adds maximum delays, so it comes after every other report.
@@ -134,8 +137,14 @@ if {[llength [dict get $options -reset_registers]] > 0} {
     if {[llength $clocks] != 1} {
       error "synth.tcl: the reset budget needs one clock, found [llength $clocks]"
     }
-    source [file join [file dirname [info script]] reset_budget.tcl]
+    set through {}
+    if {[llength [dict get $options -reset_through]] > 0} {
+      set through [get_cells -quiet [dict get $options -reset_through]]
+      if {[llength $through] == 0} {
+        error "synth.tcl: no reset register matches [dict get $options -reset_through]"
+      }
+    }
     set budget [expr {[dict get $options -reset_share] * [get_property [lindex $clocks 0] period]}]
-    report_reset_budget $registers $budget $out/reset.rpt
+    report_reset_budget $registers $budget $out/reset.rpt $through
   }
 }

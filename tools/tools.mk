@@ -54,16 +54,27 @@ SYNTH_SCRIPT := tools/synth.tcl
 # modules (the default) or parameters, which names each box given parameters as equiv_ref does.
 # SYNTH_PORT_CHECK = 1 writes OUT_DIR/ports.rpt, which lists every port that a path reaches but no timed
 # path. SYNTH_RESET_REGISTERS (a cell pattern) writes the slack from those registers to OUT_DIR/reset.rpt,
-# and SYNTH_RESET_SHARE, if above 0, adds the latest arrival at the ends of each register's net against
-# that share of the period.
+# and needs SYNTH_RESET_COUNT, the number of them that the netlist must hold. SYNTH_RESET_SHARE, if above
+# 0, adds the latest arrival at the ends of each register's net against that share of the period, and the
+# nets of SYNTH_RESET_THROUGH (a pattern among those registers) are followed through their gates to the
+# next registers.
 SYNTH_STAGES ?= 0
 SYNTH_PORT_CHECK ?= 0
 SYNTH_RESET_REGISTERS ?=
+SYNTH_RESET_COUNT ?= 0
+SYNTH_RESET_THROUGH ?=
 SYNTH_RESET_SHARE ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
   -libs "$(6)" -blackboxes "$(10)" -box_names $(or $(11),modules) -dont_use "$(7)" -threads $(SYNTH_THREADS) \
   -stages $(SYNTH_STAGES) -port_check $(SYNTH_PORT_CHECK) -reset_registers "$(SYNTH_RESET_REGISTERS)" \
-  -reset_share $(SYNTH_RESET_SHARE) -out $(8)
+  -reset_count $(SYNTH_RESET_COUNT) -reset_through "$(SYNTH_RESET_THROUGH)" -reset_share $(SYNTH_RESET_SHARE) \
+  -out $(8)
+# $(call synth_port_hold,TOP,NETLIST,LIBS,SDC,PORTS,OUT): the router's timer reads the hold slack of every port of
+# the synthesized NETLIST but those that the port check PORTS lists as having no path, and OUT lists each port
+# without a timed hold path
+SYNTH_PORT_HOLD_SCRIPT := tools/port_hold.tcl
+synth_port_hold = HOLD_TOP=$(1) HOLD_NETLIST=$(2) HOLD_LIBS="$(3)" HOLD_SDC=$(4) HOLD_PORTS=$(5) HOLD_OUT=$(6) \
+  $(PNR_ROUTER) -no_init -no_splash -exit $(SYNTH_PORT_HOLD_SCRIPT)
 # $(call synth_ports,TOP,FILELIST,OUT): the ports of TOP as JSON, in the layout of Yosys's JSON
 synth_ports = $(SYNTH) ports --top $(1) -f $(2) -o $(3)
 # $(call synth_port_times,TOP,NETLIST,LIBS,SDC,INSTANCE,INPUTS,OUTPUTS,OUT): the worst setup slack at the pins of
@@ -73,7 +84,9 @@ synth_port_times = $(SYNTH) $(SYNTH_PORT_TIMES_SCRIPT) -top $(1) -netlist $(2) -
   -inputs "$(6)" -outputs "$(7)" -out $(8)
 SYNTH_TIMING_MET := FLOW-040.*clock of [0-9.]+ ps is met
 SYNTH_PORTS_PASS := ^untimed ports 0$$
+SYNTH_PORTS_HOLD_PASS := ^untimed hold ports 0$$
 SYNTH_RESET_PASS := ^reset untimed registers 0$$
+SYNTH_RESET_COUNT_MET := ^reset count missed 0$$
 SYNTH_RESET_BUDGET_MET := ^reset budget missed 0$$
 SYNTH_EXPECTED := ^cells.[0-9] ^area.[0-9] ^worst.slack.-?[0-9] ^total.negative.slack
 
