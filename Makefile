@@ -104,17 +104,25 @@ SYNTH_MARGIN ?= 0.05
 synth: $(BUILDS:%=synth-%)
 	@[ -n "$(strip $(BUILDS))" ] || { echo "synth: BUILDS is empty"; exit 1; }
 
-# Every port that a path reaches must be timed. Each unit's layout takes its reset at its pin at the input
-# share of the period, and the net of the unit's reset register must reach its ends within that share.
+# Every port that a path reaches must be timed for setup and for hold. Each unit's layout takes its reset
+# at its pin at the input share of the period, and the net of the unit's reset register must reach its
+# ends within that share.
 SYNTH_INPUT_SHARE = $(shell sed -n 's/^set io_max_delay \[expr {\([0-9.]*\) \* \$$clk_period}\]$$/\1/p' $(SDC))
+# Each build holds one reset register for each of its units, and the QR array's net is followed through
+# the AND of the datapath reset to the array's registers.
+SYNTH_RESET_COUNT_full := 11
+SYNTH_RESET_COUNT_nolr := 9
+SYNTH_RESET_COUNT_noiter := 10
 synth-%: SYNTH_PORT_CHECK = 1
 synth-%: SYNTH_RESET_REGISTERS = *u_*_reset.rst_n_q*
+synth-%: SYNTH_RESET_COUNT = $(or $(SYNTH_RESET_COUNT_$*),$(error build $* has no SYNTH_RESET_COUNT_$*))
+synth-%: SYNTH_RESET_THROUGH = *u_qrd_reset.rst_n_q*
 synth-%: SYNTH_RESET_SHARE = $(or $(SYNTH_INPUT_SHARE),$(error no input share in $(SDC)))
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	@rm -f $(BUILD_DIR)/synth/$*/record.json $(BUILD_DIR)/synth/$*/ports.rpt $(BUILD_DIR)/synth/$*/reset.rpt \
-	  $(BUILD_DIR)/synth/$*/reset_paths.rpt
+	  $(BUILD_DIR)/synth/$*/reset_paths.rpt $(BUILD_DIR)/synth/$*/ports_hold.rpt
 	@echo "synth $*: $(call build_params,$*)"
 	@$(call synth_run,$(BUILD_DIR)/synth/$*/record.json,$(TOP),$(call build_params,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE_CELLS),$(BUILD_DIR)/synth/$*,$(SYNTH_MARGIN)) \
 	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { cat $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
@@ -123,15 +131,22 @@ synth-%:
 	@for pattern in $(SYNTH_EXPECTED); do \
 	  grep -Eq "$$pattern" $(BUILD_DIR)/synth/$*/results.rpt || { echo "synth $*: results.rpt lacks $$pattern"; exit 1; }; \
 	done
+	@$(call synth_port_hold,$(TOP),$(BUILD_DIR)/synth/$*/$(TOP).v,$(SLOW_LIBS) $(MACRO_LIBS),$(SDC),$(BUILD_DIR)/synth/$*/ports.rpt,$(BUILD_DIR)/synth/$*/ports_hold.rpt) \
+	  > $(BUILD_DIR)/synth/$*/ports_hold.log 2>&1 || { cat $(BUILD_DIR)/synth/$*/ports_hold.log; exit 1; }
 	@{ grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(BUILD_DIR)/synth/$*/results.rpt; \
 	  awk -v names=" $(basename $(notdir $(MACRO_MODELS))) " 'NF == 3 && index(names, " " $$3 " ") { count += $$1; area += $$2 } \
 	    END { printf "macros %d\nmacro area %.3f\n", count, area }' $(BUILD_DIR)/synth/$*/area.rpt; \
 	  grep -E '^reset (registers|worst slack|worst arrival|budget) ' $(BUILD_DIR)/synth/$*/reset.rpt; \
-	  grep -E '^untimed ports ' $(BUILD_DIR)/synth/$*/ports.rpt; } \
+	  grep -E '^untimed ports ' $(BUILD_DIR)/synth/$*/ports.rpt; \
+	  grep -E '^untimed hold ports ' $(BUILD_DIR)/synth/$*/ports_hold.rpt; } \
 	  > $(BUILD_DIR)/synth/$*/summary.txt
 	@sed 's/^/synth $*: /' $(BUILD_DIR)/synth/$*/summary.txt
 	@grep -Eq '$(SYNTH_PORTS_PASS)' $(BUILD_DIR)/synth/$*/ports.rpt \
 	  || { grep '^untimed ' $(BUILD_DIR)/synth/$*/ports.rpt; echo "synth $*: untimed ports, see ports.rpt"; exit 1; }
+	@grep -Eq '$(SYNTH_PORTS_HOLD_PASS)' $(BUILD_DIR)/synth/$*/ports_hold.rpt \
+	  || { grep '^untimed ' $(BUILD_DIR)/synth/$*/ports_hold.rpt; echo "synth $*: ports without hold timing, see ports_hold.rpt"; exit 1; }
+	@grep -Eq '$(SYNTH_RESET_COUNT_MET)' $(BUILD_DIR)/synth/$*/reset.rpt \
+	  || { echo "synth $*: not $(SYNTH_RESET_COUNT) reset registers, see reset.rpt"; exit 1; }
 	@grep -Eq '$(SYNTH_RESET_PASS)' $(BUILD_DIR)/synth/$*/reset.rpt || { echo "synth $*: untimed reset registers, see reset.rpt"; exit 1; }
 	@grep -Eq '$(SYNTH_RESET_BUDGET_MET)' $(BUILD_DIR)/synth/$*/reset.rpt \
 	  || { echo "synth $*: a reset net misses its budget, see reset.rpt"; exit 1; }

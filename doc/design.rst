@@ -332,17 +332,17 @@ Egress takes detection results from its result buffer and rescored results from 
 Reset
 -----
 
-``tgl_top`` registers ``rst_n`` once for each unit, in a reset register of the unit's own (``tgl_reset_reg``), and the unit takes that register as its reset. All units therefore leave reset together, one cycle after ``rst_n`` rises. The registers are marked ``keep``, because synthesis would otherwise join the equal copies into one.
+``tgl_top`` registers ``rst_n`` once for each unit, in a reset register of the unit's own (``tgl_reset_reg``), and the unit takes that register as its reset. All units therefore leave reset together, one cycle after ``rst_n`` rises. The registers are marked ``keep``, because synthesis would otherwise join the equal copies into one. ``make synth`` fails unless the netlist holds one reset register for each unit of the build.
 
-No unit reads the port, so the readies, the valids and ``irq`` that the block drives are ANDed with ``rst_n`` itself at the ports. This keeps the port behaviour of the interface specification (Resets). The valids and readies that come in reach the units unmasked. Masking them would drop a held valid in the first cycle of ``rst_n`` under a unit that is not yet in reset, which breaks the stream rules at the unit and fires the ingress checker. A unit can therefore take a beat or a write in that cycle that the port did not give, and every unit is reset at the end of the next cycle, so nothing of it remains.
+No unit reads the port, so the readies, the valids and ``irq`` that the block drives are ANDed with ``rst_n`` itself at the ports. This keeps the port behaviour of the interface specification (Resets). The valids and readies that come in reach the units unmasked. Masking them would drop a held valid in the first cycle of ``rst_n`` under a unit that is not yet in reset, which breaks the stream rules at the unit. A unit can therefore take a beat or a write in that cycle that the port did not give, and every unit is reset at the end of the next cycle, so nothing of it remains.
 
 The reset is timed in three parts:
 
-* The port reaches only the reset registers and the handshake gates, so the synthesis of the whole design gives ``rst_n`` the delays of the data inputs. The path to a reset register has no logic, so its wire can take the 70 % of the period that the input delay leaves. The gated handshakes are paths between ports, or from a port into a unit, like the handshakes themselves.
+* The port reaches only the reset registers and the handshake gates, so the synthesis of the whole design gives ``rst_n`` the delays of the data inputs. The path to a reset register has no logic, so its wire can take the 70 % of the period that the input delay leaves. The gated handshakes are paths between ports, or from a unit to a port, like the handshakes themselves.
 * A reset register drives its own unit alone and is meant to sit at that unit's reset pin. Each unit's layout takes its reset at its pin at 30 % of the period, as for any input.
 * Inside a unit the reset is a net to every register, which the router buffers. ``make synth`` times it within the clock from each reset register.
 
-The synthesis of the whole design is flat and has no unit pins, so ``make synth`` checks the 30 % share where the net of each reset register ends instead. It follows the net through buffers and inverters to the first other cells, which lie inside the unit, and fails if the latest arrival there is later than 30 % of the period. A net that meets the share at its ends meets it at the unit's pin, which lies before them. Where a unit first combines the reset with its datapath reset, the net ends at that gate. The net of the QR array ends at the AND of the datapath reset in ``tgl_top``, and the wire behind that AND is checked only within the clock. The arrivals rest on the wire estimate of synthesis, and the distance from a reset register to its unit is set by a layout of the top level, which no row provides.
+The synthesis of the whole design is flat and has no unit pins, so ``make synth`` checks the 30 % share where the net of each reset register ends instead. It follows the net through buffers and inverters to the first other cells, which lie inside the unit, and fails if the latest arrival there is later than 30 % of the period. A net that meets the share at its ends meets it at the unit's pin, which lies before them. Where a unit first combines the reset with its datapath reset, the net ends at that gate. The net of the QR array is followed further, through the AND of the datapath reset in ``tgl_top`` (or the gate that synthesis makes of it) to the array's own reset registers, and is held to the same share there. The arrivals rest on the wire estimate of synthesis, and the distance from a reset register to its unit is set by a layout of the top level, which no row provides.
 
 ``make synth-full`` at 3519ad3 met the clock with 16 ps to spare by the estimate, and its ``reset.rpt`` gives these figures under ideal clocks:
 
@@ -661,7 +661,7 @@ Other paths still cross ingress or egress without a flop on their way into the r
 * the ``advance`` of every job table client, which channel ingress and egress form from the s_ch and m_llr handshakes, and RE ingress from the table's valid and the room of the iterative pass
 * the ``re_out`` and ``job_done`` events of egress, from the m_llr handshake
 
-They are timed by the synthesis of the whole design and by each unit's port budget, and no single layout holds them whole. Their ``rst_n`` term comes from the unit's reset register, and the port reset enters them only through the handshake gates of ``tgl_top`` (see Reset). ``tgl_top`` holds only the reset registers, those gates and the AND of the datapath reset, so it has no row.
+Only the synthesis of the whole design times them whole, by its own wire estimate, and no single layout holds them. Each unit's layout times its part against port shares that assume an input at 30 % of the period, while an ``advance`` or event can leave its unit as late as 70 %, so the unit budgets do not add up to a check of the whole path. Their ``rst_n`` term comes from the unit's reset register. The port reset does not reach them, because the handshake gates of ``tgl_top`` drive only output ports (see Reset). ``tgl_top`` holds only the reset registers, those gates and the AND of the datapath reset, so it has no row.
 
 The layouts of ingress, egress and the register unit passed on this RTL at 14c1620 (``make pnr-ingress``, ``make pnr-egress`` and ``make pnr-regs``, with the four ingress sides by their own rows). None of the worst paths that the layout check reports runs through the new registers. The worst setup path of ``tgl_ingress`` at WC (166 ps) runs from ``rst_n`` to ``job_ch.advance`` without a flop, and that of egress (311 ps) from ``ctl.drain_req`` to ``rescored.ready``. A timing query run by hand on the same routed designs, and not by a make target, gave these worst slacks on the new paths:
 
