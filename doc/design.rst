@@ -432,21 +432,33 @@ group_tinv_row  output  128 of 128      325       340       340     1,075
 
 The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
-The unit with 18-bit entries does not pass its layout. ``make pnr-lll_final`` on the RTL of deffaf8 synthesized it to 181,990 cells, of which 14,925 are registers, and the synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. The die grew to 355 um square at 20 %, and the repair after global routing left 133 ps of setup slack at WC. Detailed routing ended with 110 violations (37 shorts on M2 and M4, the rest spacing and end-of-line rules on M2 and M4) in about 40 places under the pins of the north edge, so extraction refused the layout and the run has no routed timing, no proof and no abstract.
+The router puts a buffer on each input and output that is not constant (17,135 and 4,108 of them) and a tie cell on each constant output, and after global placement it moves many of these buffers to their pins. With R in 18 bits (deffaf8) detailed routing ended with 110 violations on M2 and M4 under the pins of the north edge, and a run at 17 % utilization still had 500 after 99 iterations. The row therefore keeps two free sites on each side of every cell in global and detailed placement (``PNR_PAD_SITES_lll_final``), so that the cells under the pins take more rows and leave room between them for the vias from the pins. A partial placement blockage along the edges was tried first, and it stopped at the placement check because the tap and end cells lie under it.
 
-A second run at 17 % utilization (``make pnr-lll_final PNR_UTIL_lll_final=17``, same RTL) did worse. Global routing stayed 55,377 tracks over after its repair, and detailed routing still held 500 violations after 99 iterations, when the run was stopped. The congestion sits under the pins, whose count fixes the die edge, so a lower utilization only spreads the cells. The next step is a second copy of the reciprocal register for the kept row, which halves the fan-out of the worst path of the synthesis estimate. It was not tried.
+``make pnr-lll_final`` at ee5eac4, whose final size reduction is that of deffaf8, passed with the padding:
 
-The layout figures below are those of the unit at 32d28f9, which held R in 16 bits and formed the row sum of ``T^-1``. As an M5 block, lll_final passed ``make pnr-lll_final`` at 32d28f9 under these figures:
+=========================  ==========================
+Figure                     Value
+=========================  ==========================
+Cells after synthesis      181,990 (14,925 registers)
+Cells after layout         295,718
+Die                        355.0 um square
+Utilization after layout   27.7 %
+Setup slack at WC          174.0 ps
+Hold slack at WC           51.9 ps
+Setup slack at BC          1,009.7 ps
+Hold slack at BC           20.8 ps
+DRC violations             0
+Unrouted nets              0
+Proof                      equal, 288 s
+Flow                       1,103 s
+=========================  ==========================
 
-* Synthesis gave 171,238 cells, and the layout 273,468 cells on a die 344.8 um square (27.2 % after layout).
-* Setup and hold slack were 103 ps and 43 ps at WC, and 725 ps and 7 ps at BC. The worst setup path at WC runs from the R words of engine 1 (``r``) to the registers of the fourth stage.
-* Global routing started 276,077 tracks over, with its tightest area at the pins of the south edge, and left 4,576 tracks over after its extra rounds, on gcell edges that all had free tracks. Detailed routing ended with no DRC violation and every net routed.
-* The routed netlist was proved equal to the RTL in 220 s, and the outputs were known after the engine's reset.
-* The flow took 858 s, and writing the abstract about 6 minutes more. The abstract has 11,727 signal pins on M4 and 11,739 on M5, with its power pins on M5.
+* The synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. After layout the worst setup path at WC runs from the column of R in the third stage (``f3_col_r``) to the update registers.
+* Global routing started 215,367 tracks over and left 3,823 over after its extra rounds, on gcell edges that all had free tracks. Detailed routing went from 44,965 violations after its first pass to none after its ninth, and the nets that the repair on the extracted routes changed were routed again without a violation.
+* The outputs were known after the engine's reset.
+* Writing the abstract took about 7 minutes more. The abstract has 10,647 signal pins on M4 and 12,803 on M5, with its power pins on M5.
 
-The same row under the output figures of 6da3448 (``make pnr-lll_final`` at 6da3448) also passed, with 181 ps and 50 ps of setup and hold slack at WC and 847 ps and 27 ps at BC.
-
-We also tried to plan the pins for the dispatch, where the engines sit west and east of the unit (``make pnr-lll_final`` at 6bc80b3). Of the 8,593 inputs and flags of each engine, 6,000 took the engine's edge in bus order and the rest the nearest quarter of the north and south edges, and the group outputs, which both engines read, took the middle of the north and south edges. The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic. Global routing began 1,987,855 tracks over and was still 1,781,227 tracks over after 7 of its 30 extra rounds, so the run was stopped and the pins are left to the pin placer again.
+We also tried to plan the pins for the dispatch, with each engine's inputs on the edge that faces it and the group outputs in the middle of the north and south edges (``make pnr-lll_final`` at 6bc80b3). The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic, and global routing was still 1,781,227 tracks over after 7 of its 30 extra rounds. The pins are therefore left to the pin placer.
 
 Its timing is repaired once more on the extracted routes, because in the layout at 40 % the repair before routing left one output 1.45 ps short of hold at BC.
 

@@ -62,6 +62,12 @@ export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(PNR_UNIT)),2 2)
 ifneq ($(PNR_DENSITY_$(PNR_UNIT)),)
 export PLACE_DENSITY = $(PNR_DENSITY_$(PNR_UNIT))
 endif
+# A unit whose cells crowd under its pins may keep free sites on both sides of every cell, in global
+# and detailed placement alike.
+ifneq ($(PNR_PAD_SITES_$(PNR_UNIT)),)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(PNR_PAD_SITES_$(PNR_UNIT))
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(PNR_PAD_SITES_$(PNR_UNIT))
+endif
 
 # PINS
 # A unit with more ports than its edge holds at the platform's setting lists its own pin layers and the

@@ -449,6 +449,9 @@ PNR_RESET_PORTS_lll_final := reset=1
 PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
 PNR_RESET_WHEN_lll_final := group_we=group_j,group_r,group_t,group_tinv_row
 PNR_PIN_TRACKS_lll_final := 1
+# Two free sites are kept beside every cell, because the port buffers stand at their pins, and packed
+# there they left DRC violations on M2 and M4 under the north edge after detailed routing.
+PNR_PAD_SITES_lll_final := 2
 # Hold repair before routing left one output 1.45 ps short at BC even with a 20 ps margin, so timing
 # is repaired again on the extracted routes, with a margin of 5 ps.
 PNR_HOLD_MARGIN_lll_final := 20
