@@ -471,7 +471,7 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 
 # Core of the reduction engine, the R, T and inverse T arrays, reciprocals and displacement with their
 # load, write-back and unload multiplexer, and the swap loop, all flat. The reset clears the loop, so
-# done, status and the log strobe are known. Its 16,600 ports set the die as for the final size
+# done, status and the log strobe are known. Its 16,344 ports set the die as for the final size
 # reduction, so it keeps M4 and M5 for its pins at every track and 20 % utilization. The pin placer
 # puts each pin beside the flops it reaches, and the engine's ports then face those pins.
 PNR_UNITS += lll_core
@@ -486,6 +486,11 @@ PNR_RESET_WHEN_lll_core := log_valid=log_k,log_cg,log_sg
 PNR_PIN_TRACKS_lll_core := 1
 PNR_HOLD_MARGIN_lll_core := 20
 PNR_ROUTED_HOLD_MARGIN_lll_core := 5
+# Against the virtual clock, whose one latency spans the trees of both corners, about 18,000 ends at
+# the ports miss hold before repair. At the platform's density of 0.6 their hold buffers filled the
+# rows under the pins, and the repair after routing found no room for the last ones, so the cells are
+# spread at 0.35.
+PNR_DENSITY_lll_core := 0.35
 
 # HIERARCHICAL UNITS
 # The reduction engine is laid out with its core, Givens rotation and Q store as blocks (PNR_BLOCKS_unit),
@@ -510,6 +515,9 @@ PNR_BLOCKS_lll_engine := lll_core lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
+# Both hold repairs before routing stop at their limit of buffers with inputs of the core still short,
+# so timing is repaired again on the extracted routes, with a margin of 5 ps.
+PNR_ROUTED_HOLD_MARGIN_lll_engine := 5
 
 # The dispatch of the reduction holds both engines and the final size reduction as blocks, so the port
 # delays that the final size reduction assumes are timed against the engines in one layout.
