@@ -122,9 +122,9 @@ module tgl_ingress_check
 
   // SOURCE RULES
   // Beats are compared with === so that entries a source leaves unknown still count as held. A source
-  // may withdraw its beat when rst_n falls, which this unit sees a cycle before its own reset, so only
-  // a beat that is still presented is compared here, and the testbench's port checker holds the sources
-  // to keeping their beats.
+  // may withdraw or change its beat only in the cycle in which rst_n falls at the port. This unit's
+  // reset register follows the port a cycle later, so such a beat fails unless the unit is in reset in
+  // the next cycle.
   logic            re_held;
   logic            ch_held;
   logic            apr_held;
@@ -148,16 +148,16 @@ module tgl_ingress_check
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      re_held && s_re_tvalid |-> {s_re_tlast, s_re_tdata} === re_beat_q)
-  else $error("s_re beat changed before it was taken");
+      re_held && !(s_re_tvalid && {s_re_tlast, s_re_tdata} === re_beat_q) |=> !rst_n)
+  else $error("s_re beat withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ch_held && s_ch_tvalid |-> {s_ch_tlast, s_ch_tdata} === ch_beat_q)
-  else $error("s_ch beat changed before it was taken");
+      ch_held && !(s_ch_tvalid && {s_ch_tlast, s_ch_tdata} === ch_beat_q) |=> !rst_n)
+  else $error("s_ch beat withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      apr_held && s_apr_tvalid |-> {s_apr_tlast, s_apr_tdata} === apr_beat_q)
-  else $error("s_apr beat changed before it was taken");
+      apr_held && !(s_apr_tvalid && {s_apr_tlast, s_apr_tdata} === apr_beat_q) |=> !rst_n)
+  else $error("s_apr beat withdrawn or changed before it was taken");
 
   // RE PACING AND LANES
   logic expected_lane;

@@ -190,7 +190,7 @@ package tgl_pkg;
   localparam int INVSQRT_ITER = 20;
   localparam int GIVENS_FRAC = 14;  // cg and sg, S1.14
   localparam int DEFAULT_SWAP_CAP = 16;
-  localparam int LLL_LAT_MAX = 547;  // last QR beat in to last reduced beat out, cap 16, 6(n-1)+26C+41
+  localparam int LLL_LAT_MAX = 546;  // last QR beat in to last reduced beat out, cap 16, 6(n-1)+26C+40
 
   // CONSUMER CACHE RECORDS
   typedef struct packed {
