@@ -270,7 +270,7 @@ The inverse square root runs two of its 20 shift-and-add steps per stage. The se
 
 One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. Counted from the RTL, the second copy costs 16 pairs of 18 by 13-bit multipliers, 16 rounding adders and 1,281 registers.
 
-The final size reduction holds the entries of R above the diagonal in 18 bits, while the engines' arrays and their write-back stay 16 bits wide. The unit keeps bits 17 and 16 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word when the engine starts its final size reduction, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products, the updates and the range checks all work on the 18-bit values, so the update adders are 27 bits wide. Rows above the group are checked against 18 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider than 16 bits. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The unit checker asserts that R is in 16 bits when an engine starts its final size reduction, that row ``j`` is in 16 bits after its group is made, and that every entry is in 16 bits at the end unless OVERFLOW is set. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
+The final size reduction holds the entries of R above the diagonal in 18 bits, while the engines' arrays and their write-back stay 16 bits wide. The unit keeps bits 17 and 16 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word when the engine starts its final size reduction, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products, the updates and the range checks all work on the 18-bit values, so the update adders are 27 bits wide. Rows above the group are checked against 18 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider than 16 bits. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The engine sets the error bit of the header in its output register while the final size reduction's ``overflow`` of the engine is high, so a context with a dropped group is marked in error as for a framing error of its matrix. The unit checker asserts that an engine's words of R change from the start of its final size reduction to its end only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, and that every entry is in 16 bits at the end unless OVERFLOW is set. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
 Reduction latency
 ~~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan, recomputed its budgets and reported only faults they could show with a failing case. A second review of the plan and the requirements followed later. The table keeps each finding, what was done about it and the test or run that would fail on the old plan. Tests are named as ``make test`` runs them: ``top_BUILD_NAME`` for a top-level test on the build full, nolr or noiter, and ``unit_NAME`` for a unit test. A top-level test named alone with its builds runs as ``top_BUILD_NAME`` on each of them, and other make targets are named as such. A top-level test checked bit-exact compares every m_llr beat with the model, TKEEP, TLAST and TUSER included.
+The plan was reviewed before design work, apart from its writing and from the requirements and the plan alone. The review worked concrete cases through the plan, recomputed its budgets and reported only faults it could show with a failing case. A second review of the plan and the requirements followed later. The table keeps each finding, what was done about it and the test or run that would fail on the old plan. Tests are named as ``make test`` runs them: ``top_BUILD_NAME`` for a top-level test on the build full, nolr or noiter, and ``unit_NAME`` for a unit test. A top-level test named alone with its builds runs as ``top_BUILD_NAME`` on each of them, and other make targets are named as such. A top-level test checked bit-exact compares every m_llr beat with the model, TKEEP, TLAST and TUSER included.
 
 First review
 ------------
@@ -122,7 +122,7 @@ Second review
 Review of the reduction and the iterative pass
 ----------------------------------------------
 
-The specification of lattice reduction, the bounds, the real-form contexts, the candidate window and rescoring was reviewed before those units were finished, by a reviewer who had no part in it and read only the requirements, the plan and the specification. The reviewer transcribed the numerics into a separate script and a cycle model of the ordering rules to work the cases.
+The specification of lattice reduction, the bounds, the real-form contexts, the candidate window and rescoring was reviewed before those units were finished, apart from its writing and from the requirements, the plan and the specification alone. The review transcribed the numerics into a separate script and a cycle model of the ordering rules to work the cases.
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +173,58 @@ The specification of lattice reduction, the bounds, the real-form contexts, the 
      - minor
      - A store or rescore job is valid when it covers at most 2,048 REs, and its window wraps.
      - ``top_full_iter_window_wrap`` and ``top_nolr_iter_window_wrap`` (a store and its rescore across the end of the window).
+
+Review of the changes after release 1.1
+---------------------------------------
+
+The reset registers of the units, the 18-bit words of the final size reduction, the clamp of the bounds and the flow checks of the whole-design synthesis were reviewed in the same way after they were made, by cases worked against the requirements and the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RC1
+     - A final group overflows after the groups above it have pushed its row beyond 16 bits. The group is dropped, no later group changes the row, and the context leaves with the low 16 bits of it, so detection runs on an R that is not the reduced channel and its REs carry no flag. The cap-255 population of ``make model-full`` has such contexts.
+     - serious
+     - A context whose final size reduction drops a group is marked in error as for a framing error of its matrix, so its REs leave with ``tuser[8]``. A dropped group leaves the context short of size reduction even when its words fit, so every dropped group marks it.
+     - ``lll_wide_row`` on full and noiter, checked bit-exact, and the error-mark assertion of the reduction checker in every top-level test.
+   * - RC2
+     - The bounds are clamped to ``[-127, 127]``, so a lattice point beyond the clamp cannot be reached. At 256-QAM a bound passes the clamp in 19 of 20,000 random channels of 8 layers on 8 ports.
+     - minor
+     - None. The centers of the search end at 128 too, and a clamp of 255 changes no LLR at 8 layers and 256-QAM from 24 to 32 dB. The numerics note states the effect.
+     - ``make bound-clamp``.
+   * - RC3
+     - CAP excused the size condition, although the final size reduction runs after a capped loop, so a capped context whose final size reduction was skipped passed every check. DEGENERATE excused both conditions at any ``sigma^2``.
+     - minor
+     - CAP excuses only the Lovasz condition, and DEGENERATE excuses both only at ``sigma^2 = 0``, in the numerics note, the model tests, the reduction checker, the monitor and the readback check.
+     - ``unit_lll``, ``lll_cap`` and the checker and monitor in every top-level test. A final size reduction skipped after CAP fails them.
+   * - RC4
+     - The unit test built the channel that had broken the size condition, but under ``+lll_word_limits`` an OVERFLOW on it would have been noted instead of failed.
+     - minor
+     - Those contexts must end without OVERFLOW and without CAP whatever the plusarg.
+     - ``unit_lll``.
+   * - RC5
+     - To allow for the cycle in which ``rst_n`` falls, the ingress checker excused a source that withdraws a held beat at any time.
+     - minor
+     - A withdrawn beat is excused only when the unit is in reset in the next cycle.
+     - The ingress checker in every top-level test. A source that drops a held beat outside reset fails it.
+   * - RC6
+     - ``make synth`` read only the maximum delay of the ports, passed any number of reset registers, and stopped the QR array's reset net at the AND of the datapath reset.
+     - minor
+     - Every port needs a timed hold path, each build has a fixed count of reset registers, and the QR array's net is followed to the array's own registers and held to the reset budget.
+     - ``make synth`` on each build.
+   * - RC7
+     - The assertion that R is in 16 bits when the final size reduction starts could not fail, because the high bits are loaded from the sign of the same word.
+     - minor
+     - It is replaced by one that the design relies on: an engine's R words change during its final size reduction only in the cycle after one of its own group writes.
+     - The reduction checker in ``unit_lll`` and every top-level test with the reduction.
+   * - RC8
+     - Whether ``unit_lll`` timed a slot wait of 3 depended on the seed, and a one-layer context whose group takes the first slot leaves a cycle later than the latency formula.
+     - minor
+     - The latency has a floor of 44 cycles, and an event phase sends contexts at planned slot waits.
+     - ``unit_lll`` at every vector seed.

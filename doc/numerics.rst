@@ -174,7 +174,7 @@ The loop
 Final size reduction
     After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 18 bits (``[-131072, 131071]``), because a group can push the rows above its own out of 16 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
 
-    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 18 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value unless OVERFLOW is set.
+    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 18 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits. A context with a group that was not made is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside 16 bits.
 
 Status
     ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
@@ -186,11 +186,11 @@ Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless CAP or DEGENERATE is set;
-    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP or DEGENERATE is set;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular;
+    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set or the basis is singular;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    DEGENERATE marks a basis that is singular or within ``RHO2_MIN`` of it (a zero diagonal, or a due swap below ``RHO2_MIN``), where no reduction can meet the conditions in these words. OVERFLOW excuses neither condition.
+    The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz condition. DEGENERATE marks a zero diagonal or a due swap below ``RHO2_MIN``, and the basis counts as singular only when DEGENERATE is set and ``sigma^2 = 0``, because the extended channel has linearly independent columns for every ``sigma^2`` above 0. OVERFLOW excuses neither condition.
 
 Bounds
 ------
@@ -283,7 +283,7 @@ A store job writes, for each of its REs, one window entry at ``(window base + RE
 * for each of the ``K`` candidate positions in list order: a valid flag, the bits of every sorted layer (``L * Qm`` bits, as in LLR step 4), and ``D = usat(m' - m'_best, 24)``, where ``m'_best`` is the smallest ``m'`` of the RE's valid candidates;
 * the LLR scale ``SC`` of the RE, the permutation, ``L``, the modulation and ``K``;
 * the erasure mark, set for an RE that the store job output as an erasure. Such an entry carries no list;
-* the error mark, set for an RE whose LLRs left with ``tuser[8]`` because its matrix had a framing error.
+* the error mark, set for an RE whose LLRs left with ``tuser[8]`` because its context was marked in error (a framing error of its matrix, or a group that its final size reduction did not make).
 
 Each entry also has a valid bit. ``rst_n`` and a soft reset clear every valid bit, and a store write sets it.
 

@@ -18,9 +18,9 @@ Checkers
 
 Bound checkers with concurrent assertions sit on every handshake, FIFO and invariant:
 
-* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it, and every source keeping a beat that is not taken until ``rst_n`` falls (``dv/tb/tb_port_checker.sv``). Ingress sees a beat withdrawn at ``rst_n`` a cycle before its own reset, so its checker compares only a beat that is still presented;
+* ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it, and every source keeping a beat that is not taken until ``rst_n`` falls (``dv/tb/tb_port_checker.sv``). Ingress sees a beat withdrawn at ``rst_n`` a cycle before its own reset, so its checker allows a held beat to change or go only in the cycle before that reset;
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
-* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances unless CAP or DEGENERATE is set, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker (``rtl/tgl_lll_check.sv``) asserts the two conditions on every context with the same exemptions;
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances and exemptions, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker (``rtl/tgl_lll_check.sv``) asserts the two conditions on every context with the same exemptions;
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer in a cycle with ``rst_n`` low or in the first cycle with ``rst_n`` high after it, a register access offered in that first cycle is taken exactly in the next one, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
@@ -28,7 +28,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 
 OVERFLOW excuses neither condition. A basis whose reduction needs ``T`` or ``T^-1`` entries beyond 127, ``|mu|`` above 127 or a loop word of R beyond 16 bits ends with OVERFLOW, and its R can break the size or Lovasz condition, which is a known issue of the README. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
 
-* ``lll_cap``, ``lll_swap_saturates``, ``ctx_readback`` and ``irq_errors`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_PLUSARGS_NAME`` in ``dv/tb/tb.mk`` gives a top-level test its plusargs);
+* ``lll_cap``, ``lll_degenerate``, ``lll_swap_saturates``, ``lll_wide_row``, ``ctx_readback`` and ``irq_errors`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_PLUSARGS_NAME`` in ``dv/tb/tb.mk`` gives a top-level test its plusargs);
 * ``unit_lll`` (``dv/unit/lll/unit.mk``).
 
 With the plusarg, a context with OVERFLOW and neither CAP nor DEGENERATE that breaks a condition is not failed. The monitor and the reduction checker each print a note that names the context, its status and the broken condition, count the context, and print the count at the end of the test. Without the plusarg such a context fails. A context without OVERFLOW that breaks a condition always fails. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
@@ -52,12 +52,14 @@ unit_lll         the reduction unit against the model on contexts over every lay
                  modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
                  zero and overflowing channels, zero-column channels at sigma^2 = 0 that end
                  both capped and degenerate, the 8-layer channel of ``lll_word_limits`` at
-                 every modulation, a given R whose row with a zero diagonal leaves 16 bits in
-                 the final size reduction, contexts searched for the longest loops, at full
-                 rate and back to back, with backpressure, a reset and a datapath reset in
-                 mid-traffic, the reduction monitor on every context, and the latency of every
-                 timed context required to equal the formula of its events (doc/design.rst),
-                 with each event timed at least once and the bound checked against its budget
+                 every modulation, which must end without OVERFLOW and CAP, a given R whose
+                 row with a zero diagonal leaves 16 bits in the final size reduction, the
+                 header of every context with its error mark, contexts searched for the
+                 longest loops, at full rate and back to back, with backpressure, a reset and
+                 a datapath reset in mid-traffic, the reduction monitor on every context, and
+                 the latency of every timed context required to equal the formula of its
+                 events (doc/design.rst), with each event timed at least once and the bound
+                 checked against its budget
 unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
                  unit with and without reduction and store (random unimodular T)
 unit_lll_strict  ``unit_lll`` at the same seed without ``+lll_word_limits``, listed in
@@ -120,9 +122,9 @@ the package lowered from 64 to 32 (the credits must be a power of two).
 
 ``make model-full`` runs the model's long set outside CI. Besides thousands of reduction channels and sweeps at cap 255, it runs every case that needs no iterative pass in a model configuration with neither the reduction nor the iterative pass. That configuration only exercises the model's own paths and is not a shipped build.
 
-The model's reduction tests (``dv/model/tests/test_lll.py``) check the size and Lovasz conditions on every run of their channel populations, with the exemptions of the numerics note and no others, and the double-precision reduction is held to the same conditions. Directed forms of R cover a final group that takes a row above it past 16 bits while a lower group brings it back, a group that would leave 18 bits, and a row with a zero diagonal that stays outside 16 bits and leaves as its low 16 bits. The channel of ``lll_word_limits`` must take 16 swaps and meet both conditions without OVERFLOW at every modulation. The element-by-element loop of ``lll_reference.py`` is written separately from the model and must agree with it on every field and flag.
+The model's reduction tests (``dv/model/tests/test_lll.py``) check the size and Lovasz conditions on every run of their channel populations, with the exemptions of the numerics note and no others, and the double-precision reduction is held to the same conditions. Directed forms of R cover a final group that takes a row above it past 16 bits while a lower group brings it back, a group that would leave 18 bits, and a row with a zero diagonal that stays outside 16 bits and leaves as its low 16 bits. A skipped group must leave its row as the groups above left it, and the element loop must skip the same groups on every run of the populations (``test_error_mark.py``, where the error mark of such a context is also followed into the REs, the last beat and the window entries of a top-level job). The channel of ``lll_word_limits`` must take 16 swaps and meet both conditions without OVERFLOW at every modulation. The element-by-element loop of ``lll_reference.py`` is written separately from the model and must agree with it on every field and flag.
 
-Contexts that end with OVERFLOW can break the conditions, because the update or swap that overflowed is not made. In the long set, 90 of the 2,400 contexts at a cap of 255 do so (60 break the size condition and 71 the Lovasz condition), so ``make model-full`` fails in ``test_size_condition[full]`` and ``test_lovasz_condition[full]``. ``unit_lll`` notes 13 of its 243 checked contexts at vector seed 1 under ``+lll_word_limits``, all of them with OVERFLOW, while the unit's output equals the model's on every context, and ``unit_lll_strict`` fails on the same 13 (``make run-unit_lll run-unit_lll_strict``). Both are known issues of the README.
+Contexts that end with OVERFLOW can break the conditions, because the update or swap that overflowed is not made. In the long set, 90 of the 2,400 contexts at a cap of 255 do so (60 break the size condition and 71 the Lovasz condition), so ``make model-full`` fails in ``test_size_condition[full]`` and ``test_lovasz_condition[full]``. ``unit_lll`` notes 17 of its 252 checked contexts at vector seed 1 under ``+lll_word_limits``, all of them with OVERFLOW, while the unit's output equals the model's on every context, and ``unit_lll_strict`` fails on the same 17 (``make run-unit_lll run-unit_lll_strict``). Both are known issues of the README.
 
 Top-level tests
 ---------------
@@ -259,7 +261,8 @@ lll_reset_prep                         rst_n and then a soft reset, each while a
 lll_zero_column                        zero channel columns at sigma^2 = 0 in 3, 4 and 8 layers, which end
                                        DEGENERATE, then a clean job
 lll_swap_saturates                     four DFT-like channels on 16 ports whose next swap would saturate R,
-                                       which end with OVERFLOW, then a clean job (the cases of
+                                       which end with OVERFLOW, the 256-QAM one with its REs marked because
+                                       its final size reduction skips a group, then a clean job (the cases of
                                        ``lll_zero_column`` and ``lll_swap_saturates`` are written by
                                        ``dv/tests/lll_given_channels.py``)
 lll_word_limits                        one directed 8-layer channel on 8 ports at sigma^2 code 8 and cap 16,
@@ -267,6 +270,12 @@ lll_word_limits                        one directed 8-layer channel on 8 ports a
                                        16- and 64-QAM in turn, each context read back whole with s_re held
                                        and the size and Lovasz conditions checked on R as read back, then
                                        the job's REs
+lll_wide_row                           one job of three cap-heavy 6-layer contexts at cap 255: one whose
+                                       skipped final group leaves its row outside 16 bits and one with a
+                                       skipped group whose row fits, whose REs must leave with
+                                       ``tuser[8]``, and one without a flag, then a job on the same contexts, with ERROR
+                                       required to hold LLL_OVERFLOW and no framing bit (the case is written
+                                       by ``dv/tests/lll_wide_row.py``)
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -491,8 +500,9 @@ K smallest survivors at every level      all           unit_kbest (lists bit-exa
                                                        every test through its LLRs
 Every RE once and in order               all           the job checker in every test, the ordering proofs
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
-                                                       lll_zero_column, lll_swap_saturates, ctx_readback,
-                                                       irq_errors, and the reduction monitor in every test
+                                                       lll_zero_column, lll_swap_saturates, lll_wide_row,
+                                                       ctx_readback, irq_errors, and the reduction monitor in
+                                                       every test
 Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
                                                        contexts), the reduction monitor (full, noiter)
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,

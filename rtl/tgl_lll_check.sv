@@ -2,58 +2,62 @@
 module tgl_lll_check
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
-(
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 dp_reset,
-    input logic                                 in_valid,
-    input logic                                 in_ready,
-    input logic                                 in_last,
-    input prep_kind_e                           in_kind,
-    input logic        [       3:0]             in_index,
-    input mat_hdr_t                             in_hdr,
-    input logic        [PREP_W-1:0]             in_data,
-    input logic                                 out_valid,
-    input logic                                 out_ready,
-    input logic                                 out_last,
-    input prep_kind_e                           out_kind,
-    input logic        [       3:0]             out_index,
-    input mat_hdr_t                             out_hdr,
-    input lll_status_t                          out_status,
-    input logic        [PREP_W-1:0]             out_data,
-    input logic        [       1:0]             log_valid,       // per engine
-    input logic        [       1:0]             log_ready,
-    input logic        [       1:0][       2:0] log_count,
-    input logic        [       1:0]             reduce_we,
-    input logic        [       1:0]             swap_we,
-    input logic        [       1:0]             group_we,
-    input logic        [       3:0]             group_j,
-    input logic        [       1:0]             final_start,
-    input logic        [       1:0]             final_resolve,   // a group is made or dropped
-    input logic        [       1:0]             final_done,
-    input logic        [       1:0][       4:0] engine_n,
-    input logic        [       1:0]             final_overflow,
-    input final_mat_t  [       1:0]             final_r,         // R of the final size reduction
-    input logic        [       1:0]             loop_resolve,    // loop stage 5 valid
-    input logic        [       1:0]             loop_stage4,
-    input logic        [       1:0]             loop_stage2,
-    input logic        [       1:0]             recip_we,
-    input logic        [       1:0]             engine_valid,    // engine output registers
-    input logic        [       1:0]             engine_ready,
-    input logic        [       1:0]             engine_last,
-    input prep_kind_e  [       1:0]             engine_kind,
-    input logic        [       1:0][       3:0] engine_index,
-    input mat_hdr_t    [       1:0]             engine_hdr,
-    input lll_status_t [       1:0]             engine_status,
-    input logic        [       1:0][PREP_W-1:0] engine_data,
-    input logic                                 out_turn
+#(
+    parameter  int LOG_DEPTH   = 4,
+    localparam int LOG_COUNT_W = $clog2(LOG_DEPTH) + 1
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       dp_reset,
+    input logic                                       in_valid,
+    input logic                                       in_ready,
+    input logic                                       in_last,
+    input prep_kind_e                                 in_kind,
+    input logic        [  DIM_W-1:0]                  in_index,
+    input mat_hdr_t                                   in_hdr,
+    input logic        [ PREP_W-1:0]                  in_data,
+    input logic                                       out_valid,
+    input logic                                       out_ready,
+    input logic                                       out_last,
+    input prep_kind_e                                 out_kind,
+    input logic        [  DIM_W-1:0]                  out_index,
+    input mat_hdr_t                                   out_hdr,
+    input lll_status_t                                out_status,
+    input logic        [ PREP_W-1:0]                  out_data,
+    input logic        [ENGINES-1:0]                  log_valid,
+    input logic        [ENGINES-1:0]                  log_ready,
+    input logic        [ENGINES-1:0][LOG_COUNT_W-1:0] log_count,
+    input logic        [ENGINES-1:0]                  reduce_we,
+    input logic        [ENGINES-1:0]                  swap_we,
+    input logic        [ENGINES-1:0]                  group_we,
+    input logic        [  DIM_W-1:0]                  group_j,
+    input logic        [ENGINES-1:0]                  final_start,
+    input logic        [ENGINES-1:0]                  final_resolve,    // group made or dropped
+    input logic        [ENGINES-1:0]                  final_done,
+    input logic        [ENGINES-1:0][    COUNT_W-1:0] engine_n,
+    input logic        [ENGINES-1:0]                  final_overflow,
+    input final_mat_t  [ENGINES-1:0]                  final_r,          // final reduction's R
+    input logic        [ENGINES-1:0]                  loop_resolve,     // loop stage 5 valid
+    input logic        [ENGINES-1:0]                  loop_stage4,
+    input logic        [ENGINES-1:0]                  loop_stage2,
+    input logic        [ENGINES-1:0]                  recip_we,
+    input logic        [ENGINES-1:0]                  engine_valid,     // engine output registers
+    input logic        [ENGINES-1:0]                  engine_ready,
+    input logic        [ENGINES-1:0]                  engine_last,
+    input prep_kind_e  [ENGINES-1:0]                  engine_kind,
+    input logic        [ENGINES-1:0][      DIM_W-1:0] engine_index,
+    input mat_hdr_t    [ENGINES-1:0]                  engine_hdr,
+    input logic        [ENGINES-1:0]                  engine_take,      // output register load
+    input mat_hdr_t    [ENGINES-1:0]                  engine_held_hdr,
+    input lll_status_t [ENGINES-1:0]                  engine_status,
+    input logic        [ENGINES-1:0][     PREP_W-1:0] engine_data,
+    input logic                                       out_turn
 );
 
   localparam int LEVELS = MAX_LEVELS;
   localparam int IN_FLIGHT = 4;  // two engines, one of them refilling, and the output register
   localparam int ORDER_W = $clog2(IN_FLIGHT);
   localparam int T_BYTES = PREP_W / T_W;
-  localparam int LOG_DEPTH = 4;
   localparam int RECIP_LATENCY = 6;  // swap to its reciprocals, which the loop forwards a cycle early
   localparam int GROUP_CYCLES = 4;
 
@@ -71,7 +75,7 @@ module tgl_lll_check
   ))
   else $error("reduction output beat changed while stalled");
 
-  for (genvar engine = 0; engine < 2; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assert property (@(posedge clk) disable iff (reset)
         log_valid[engine] && !log_ready[engine] |=> log_valid[engine])
     else $error("engine %0d dropped a swap waiting for the Q log", engine);
@@ -113,7 +117,7 @@ module tgl_lll_check
 
     assert property (@(posedge clk) disable iff (reset) $rose(
         final_done[engine]
-    ) && engine_n[engine] >= 5'd2 |-> resolved == int'(engine_n[engine]) - 1)
+    ) && engine_n[engine] >= COUNT_W'(2) |-> resolved == int'(engine_n[engine]) - 1)
     else
       $error(
           "engine %0d resolved %0d final groups of %0d",
@@ -129,9 +133,11 @@ module tgl_lll_check
   end
 
   // R IN THE FINAL SIZE REDUCTION
-  // Every entry above the diagonal is in 16 bits when the engine starts its final size reduction,
-  // row j is back in 16 bits after its group is made, and without OVERFLOW every entry is in 16 bits
-  // at the end, so the engine's words give R.
+  // The final size reduction takes the high bits of each entry above the diagonal from the sign of
+  // the engine's word at its start and rewrites them with every group it makes. Until it ends, the
+  // engine's words may therefore change only at the write of one of its groups. Row j is back in 16
+  // bits after its group is made, and without OVERFLOW every entry is in 16 bits at the end, so the
+  // engine's words give R.
   function automatic logic rows_fit(input final_mat_t r, input int first, input int last,
                                     input int n);
     for (int row = first; row <= last; row++) begin
@@ -142,11 +148,29 @@ module tgl_lll_check
     return 1'b1;
   endfunction
 
-  for (genvar engine = 0; engine < 2; engine++) begin : g_final_r
-    assert property (@(posedge clk) disable iff (reset) final_start[engine] |=> rows_fit(
-        final_r[engine], 0, LEVELS - 1, LEVELS
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_final_r
+    rmat_t engine_r;  // the engine's own words
+    logic  in_final;
+
+    always_comb begin
+      for (int row = 0; row < LEVELS; row++) begin
+        for (int col = 0; col < LEVELS; col++) begin
+          engine_r[row][col] = final_r[engine][row][col][DATA_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (reset) in_final <= 1'b0;
+      else if (final_start[engine]) in_final <= 1'b1;
+      else if (final_done[engine]) in_final <= 1'b0;
+    end
+
+    assert property (@(posedge clk) disable iff (reset)
+        (final_start[engine] || in_final && !final_done[engine]) && !group_we[engine] |=> $stable(
+        engine_r
     ))
-    else $error("engine %0d R leaves 16 bits at the start of the final size reduction", engine);
+    else $error("engine %0d R changed in its final size reduction without a group write", engine);
 
     assert property (@(posedge clk) disable iff (reset) group_we[engine] |=> rows_fit(
         final_r[engine], int'($past(group_j)), int'($past(group_j)), int'(engine_n[engine])
@@ -245,7 +269,7 @@ module tgl_lll_check
   // ENGINE OUTPUT REGISTERS
   // An engine's output register may take the first beat of its context before its turn, and holds it
   // until the dispatch turns to that engine.
-  for (genvar engine = 0; engine < 2; engine++) begin : g_output
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_output
     int beat;
 
     always_ff @(posedge clk) begin
@@ -332,8 +356,34 @@ module tgl_lll_check
   assert property (@(posedge clk) disable iff (reset) out_valid |-> order_count > 0)
   else $error("reduction output beat with no context inside");
 
-  assert property (@(posedge clk) disable iff (reset) out_valid |-> out_hdr == order_hdr[order_head])
+  // The error bit may only be added, and only to a context whose final size reduction dropped a group,
+  // which the engine checks below.
+  function automatic mat_hdr_t without_error(input mat_hdr_t hdr);
+    mat_hdr_t masked;
+
+    masked = hdr;
+    masked.error = 1'b0;
+    return masked;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset) out_valid |-> without_error(
+      out_hdr
+  ) == without_error(
+      order_hdr[order_head]
+  ) && (order_hdr[order_head].error -> out_hdr.error) &&
+      (out_hdr.error && !order_hdr[order_head].error -> out_status.overflow))
   else $error("context left out of order or with a changed header");
+
+  // ERROR MARK
+  // An engine loads its output register with the held header, its error bit raised while its final
+  // size reduction shows a dropped group.
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_error_mark
+    assert property (@(posedge clk) disable iff (reset)
+        engine_take[engine] |=> engine_hdr[engine].error == $past(
+        engine_held_hdr[engine].error || final_overflow[engine]
+    ))
+    else $error("engine %0d header error bit is not its matrix's or its dropped group's", engine);
+  end
 
   // RESULT RANGES
   function automatic logic t_in_range(input logic [PREP_W-1:0] data);
@@ -369,9 +419,10 @@ module tgl_lll_check
   else $error("status swaps %0d against cap %0d", out_status.swaps, out_hdr.swap_cap);
 
   // SIZE AND LOVASZ CONDITIONS
-  // Both conditions are excused only by CAP or DEGENERATE. The size tolerance is
-  // R[j][j] / 2 + 2^-9 R[j][j] + 2 codes, and Lovasz takes 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8,
-  // which is scaled by 64 below.
+  // The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz
+  // condition. DEGENERATE excuses both only with sigma^2 = 0, because only then can the basis be
+  // singular. The size tolerance is R[j][j] / 2 + 2^-9 R[j][j] + 2 codes, and Lovasz takes
+  // 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8, which is scaled by 64 below.
   logic signed [DATA_W-1:0] r_out[LEVELS][LEVELS];  // [row][column]
 
   always_ff @(posedge clk) begin
@@ -419,10 +470,12 @@ module tgl_lll_check
 
   // A basis whose reduction needs T or T^-1 entries beyond 127, |mu| above 127 or loop words
   // beyond 16 bits ends with OVERFLOW and breaks the conditions, a known issue. With the plusarg
-  // +lll_word_limits such a context, without CAP or DEGENERATE, is noted and counted instead of
-  // failed, so that the tests that build these bases keep every other check.
+  // +lll_word_limits a condition that such a context breaks without its excuse is noted and counted
+  // instead of failed, so that the tests that build these bases keep every other check.
   logic last_column;
-  logic excused;
+  logic singular;
+  logic size_excused;
+  logic lovasz_excused;
   logic known_issue;
   logic word_limits;
   int   contexts_out;
@@ -436,28 +489,31 @@ module tgl_lll_check
 
   assign last_column = out_valid && out_ready && out_kind == PREP_RCOL &&
       int'(out_index) == LEVELS - 1;
-  assign excused = out_status.cap_reached || out_status.degenerate;
+  assign singular = out_status.degenerate && out_hdr.sigma2 == '0;
+  assign size_excused = singular;
+  assign lovasz_excused = out_status.cap_reached || singular;
   assign known_issue = word_limits && out_status.overflow;
 
   function automatic string context_text();
     return $sformatf(
-        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b)",
+        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d)",
         contexts_out,
         out_status.swaps,
         out_status.cap_reached,
         out_status.overflow,
-        out_status.degenerate
+        out_status.degenerate,
+        out_hdr.sigma2
     );
   endfunction
 
   assert property (@(posedge clk) disable iff (reset)
-      last_column && !excused && !known_issue |-> size_reduced(
+      last_column && !size_excused && !known_issue |-> size_reduced(
       out_data, levels_of(int'(out_hdr.layers))
   ))
   else $error("tgl_lll_check: %s: size condition broken", context_text());
 
   assert property (@(posedge clk) disable iff (reset)
-      last_column && !excused && !known_issue |-> lovasz_met(
+      last_column && !lovasz_excused && !known_issue |-> lovasz_met(
       out_data, levels_of(int'(out_hdr.layers))
   ))
   else $error("tgl_lll_check: %s: Lovasz condition broken", context_text());
@@ -472,9 +528,9 @@ module tgl_lll_check
   always @(posedge clk) begin
     logic size_broken;
     logic lovasz_broken;
-    if (!reset && last_column && !excused && known_issue) begin
-      size_broken   = !size_reduced(out_data, levels_of(int'(out_hdr.layers)));
-      lovasz_broken = !lovasz_met(out_data, levels_of(int'(out_hdr.layers)));
+    if (!reset && last_column && known_issue) begin
+      size_broken   = !size_excused && !size_reduced(out_data, levels_of(int'(out_hdr.layers)));
+      lovasz_broken = !lovasz_excused && !lovasz_met(out_data, levels_of(int'(out_hdr.layers)));
       if (size_broken)
         $display(
             "tgl_lll_check: %s: size condition broken, noted as a known issue (+lll_word_limits)",
@@ -578,6 +634,8 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .engine_kind({out_kind[1], out_kind[0]}),
     .engine_index({out_index[1], out_index[0]}),
     .engine_hdr({out_hdr[1], out_hdr[0]}),
+    .engine_take({g_engine[1].u_engine.unload_take, g_engine[0].u_engine.unload_take}),
+    .engine_held_hdr({g_engine[1].u_engine.hdr, g_engine[0].u_engine.hdr}),
     .engine_status({out_status[1], out_status[0]}),
     .engine_data({out_data[1], out_data[0]}),
     .out_turn(out_turn)

@@ -222,6 +222,7 @@ module tgl_lll_engine
   prep_kind_e next_kind;
   logic [DIM_W-1:0] next_part;
   lll_status_t status;
+  mat_hdr_t unload_hdr;
 
   assign unload_take = state == ENGINE_UNLOAD && (!out_valid || out_ready);
   assign unload_last = unload_kind == PREP_QROW && unload_part == DIM_W'(DIM - 1);
@@ -264,6 +265,13 @@ module tgl_lll_engine
     end
   end
 
+  // A dropped final group leaves the context short of size reduction, so it is marked in error as a
+  // framing error of its matrix is.
+  always_comb begin
+    unload_hdr = hdr;
+    unload_hdr.error = hdr.error || final_overflow;
+  end
+
   always_comb begin
     status = loop_status;
     status.overflow = loop_status.overflow || final_overflow;
@@ -281,7 +289,7 @@ module tgl_lll_engine
       out_kind   <= unload_kind;
       out_index  <= 4'(unload_part);
       out_last   <= unload_last;
-      out_hdr    <= hdr;
+      out_hdr    <= unload_hdr;
       out_status <= status;
     end
   end

@@ -100,7 +100,7 @@ tb_case_of = $(or $(TB_CASE_OF_$(1)),$(patsubst %_backpressure,%,$(1)))
 # build bases beyond the words of the reduction, which end with OVERFLOW and break the size or Lovasz
 # condition (a known issue of the README). With +lll_word_limits the reduction checker and the monitor note
 # and count those contexts instead of failing them, and unit_lll_strict keeps the failure visible.
-TB_WORD_LIMIT_TESTS := lll_cap lll_swap_saturates ctx_readback irq_errors
+TB_WORD_LIMIT_TESTS := lll_cap lll_degenerate lll_swap_saturates lll_wide_row ctx_readback irq_errors
 $(foreach test,$(TB_WORD_LIMIT_TESTS),$(eval TB_PLUSARGS_$(test) += +lll_word_limits))
 
 # $(call tb_run,RESULT,BUILD,TEST)

@@ -84,8 +84,9 @@ module tb_prep_monitor
   end
 
   function automatic string context_text();
-    return $sformatf("context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b)", checked + failed,
-                     status_first.swaps, status_first.cap_reached, status_first.overflow, status_first.degenerate);
+    return $sformatf("context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d)", checked + failed,
+                     status_first.swaps, status_first.cap_reached, status_first.overflow, status_first.degenerate,
+                     hdr_first.sigma2);
   endfunction
 
   function automatic void report(input string text);
@@ -265,10 +266,12 @@ module tb_prep_monitor
   endtask
 
   // REDUCTION CONDITIONS
-  // Both conditions are excused only by CAP or DEGENERATE.
+  // The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz condition.
+  // DEGENERATE excuses both only with sigma^2 = 0, because only then can the basis be singular.
   task automatic check_reduction(input int n);
     string size_breaks[$];
     string lovasz_breaks[$];
+    bit    singular;
 
     for (int i = 0; i < MAX_LEVELS; i++) begin
       if (r_out[i][i] < 0) report($sformatf("R[%0d][%0d] = %0d is negative", i, i, r_out[i][i]));
@@ -278,32 +281,35 @@ module tb_prep_monitor
       end
     end
 
-    if (status_first.cap_reached || status_first.degenerate) return;
+    singular = status_first.degenerate && hdr_first.sigma2 == 0;
+    if (singular) return;
     for (int j = 0; j < n; j++) begin
       for (int k = j + 1; k < n; k++) begin
         real limit;
         limit = r_out[j][j] / 2.0 + r_out[j][j] * 2.0 ** (-9) + 2.0;
         if ((r_out[j][k] < 0 ? -r_out[j][k] : r_out[j][k]) > limit)
-          size_breaks.push_back($sformatf("|R[%0d][%0d]| = %0d above %0.1f", j, k, r_out[j][k], limit));
+          size_breaks.push_back($sformatf("R[%0d][%0d] = %0d, limit %0.1f", j, k, r_out[j][k], limit));
       end
     end
 
-    for (int k = 1; k < n; k++) begin
-      longint b2;
-      longint a2;
-      longint c2;
-      b2 = longint'(r_out[k-1][k-1]) * r_out[k-1][k-1];
-      a2 = longint'(r_out[k-1][k]) * r_out[k-1][k];
-      c2 = longint'(r_out[k][k]) * r_out[k][k];
-      // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, scaled by 64 to stay in integers
-      if (192 * b2 > 256 * (a2 + c2) + b2 + 64 * 256)
-        lovasz_breaks.push_back($sformatf(
-                                "k = %0d, R[k-1][k-1] = %0d, R[k-1][k] = %0d, R[k][k] = %0d",
-                                k,
-                                r_out[k-1][k-1],
-                                r_out[k-1][k],
-                                r_out[k][k]
-                                ));
+    if (!status_first.cap_reached) begin
+      for (int k = 1; k < n; k++) begin
+        longint b2;
+        longint a2;
+        longint c2;
+        b2 = longint'(r_out[k-1][k-1]) * r_out[k-1][k-1];
+        a2 = longint'(r_out[k-1][k]) * r_out[k-1][k];
+        c2 = longint'(r_out[k][k]) * r_out[k][k];
+        // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, scaled by 64 to stay in integers
+        if (192 * b2 > 256 * (a2 + c2) + b2 + 64 * 256)
+          lovasz_breaks.push_back($sformatf(
+                                  "k = %0d, R[k-1][k-1] = %0d, R[k-1][k] = %0d, R[k][k] = %0d",
+                                  k,
+                                  r_out[k-1][k-1],
+                                  r_out[k-1][k],
+                                  r_out[k][k]
+                                  ));
+      end
     end
 
     // A basis beyond the words of the reduction ends with OVERFLOW and breaks the conditions, a known
@@ -489,6 +495,11 @@ module tb_prep_monitor
       rows_in = in_queue.pop_front();
       rows = mat_queue.pop_front();
       mat_hdr = mat_hdr_queue.pop_front();
+      // A dropped final group adds the error mark, and only an overflowing context can have one.
+      if (mat_hdr.error && !hdr_first.error) report("error mark of the sorted matrix lost");
+      if (!mat_hdr.error && hdr_first.error && !status_first.overflow)
+        report("error mark without OVERFLOW");
+      mat_hdr.error = hdr_first.error;
       if (mat_hdr !== hdr_first) report("header differs from the sorted matrix's");
       check_rows(n, rows_in);
       if (extension_queue.size() != 0) begin

@@ -125,7 +125,7 @@ class tb_readback;
   endtask
 
   // REDUCTION CONDITIONS FROM THE READBACK
-  // The size and Lovasz conditions are checked on R as the readback gives it, unless CAP or DEGENERATE is set.
+  // The size and Lovasz conditions are checked on R as the readback gives it, with the exemptions of the numerics note.
   // R is not read directly, so every entry is recovered as the range of codes that agree with the words read:
   // * R[i][i] is every code v of [0, 32767] with recip(v, 10, 14, 24) equal to recip_i (field 3, word 16 + i)
   //   and usat(rnd(v^2, 12), 16) equal to r2[i] (field 1, word 16i + 15). No such code is a failure. Codes 0
@@ -201,17 +201,20 @@ class tb_readback;
     longint low[16][16];  // recovered range of R[i][k], i <= k
     longint high[16][16];
     bit cap;
-    bit degenerate;
+    bit singular;
     int failures = 0;
 
     base = base & 32'h0000_03FF;
     if (!word_read(base | (32'(5) << 12), status)) return;
     if (n < 2 || n > 16) return;
     cap = status[8];
-    degenerate = status[10];
     if (!overflow_allowed && status[9])
       fail($sformatf("readback: %s reads OVERFLOW in its status 0x%03h", context_name(base), status[10:0]));
     if (diagonal_low.size() == 0) build_recip_table();
+
+    // CAP excuses only the Lovasz condition, and DEGENERATE excuses both only with sigma^2 = 0 (field 2, word 1).
+    if (!word_read(base | (32'(2) << 12) | (32'(1) << 16), word)) return;
+    singular = status[10] && word[15:0] == '0;
 
     // DIAGONAL
     for (int i = 0; i < n; i++) begin
@@ -260,7 +263,7 @@ class tb_readback;
     if (failures != 0) return;
 
     // SIZE
-    if (!cap && !degenerate)
+    if (!singular)
       for (int j = 0; j < n; j++) begin
         for (int k = j + 1; k < n; k++) begin
           longint least = (low[j][k] > 0) ? low[j][k] : (high[j][k] < 0) ? -high[j][k] : 0;
@@ -275,7 +278,7 @@ class tb_readback;
       end
 
     // LOVASZ
-    if (!cap && !degenerate)
+    if (!cap && !singular)
       for (int k = 1; k < n; k++) begin
         longint b = low[k-1][k-1];
         longint a = (-low[k-1][k] > high[k-1][k]) ? -low[k-1][k] : high[k-1][k];

@@ -170,18 +170,26 @@ def size_holds(r, j, n):
     return all(abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 512 + 2 for k in range(j + 1, n))
 
 
-def size_breaks(reduced, n):
-    """(j, k) of every R entry outside the size tolerance. CAP or DEGENERATE excuses all."""
-    if reduced["cap_reached"] or reduced["degenerate"]:
+def singular(reduced, sigma2):
+    """DEGENERATE on a basis that can be singular, which needs sigma^2 = 0."""
+    return reduced["degenerate"] and sigma2 == 0
+
+
+def size_breaks(reduced, n, sigma2):
+    """(j, k) of every R entry outside the size tolerance. Only a singular basis excuses them.
+
+    The final size reduction runs whatever the loop's status, so CAP does not excuse them.
+    """
+    if singular(reduced, sigma2):
         return []
     r = reduced["r"]
     return [(j, k) for j in range(n) for k in range(j + 1, n)
             if abs(int(r[j][k])) > r[j][j] / 2 + r[j][j] / 512 + 2]
 
 
-def lovasz_breaks(reduced, n):
-    """Every k outside the Lovasz tolerance, in codes squared. CAP or DEGENERATE excuses all."""
-    if reduced["cap_reached"] or reduced["degenerate"]:
+def lovasz_breaks(reduced, n, sigma2):
+    """Every k outside the Lovasz tolerance, in codes squared. CAP or a singular basis excuses all."""
+    if reduced["cap_reached"] or singular(reduced, sigma2):
         return []
     r = [[int(v) for v in row] for row in reduced["r"]]
     return [k for k in range(1, n)
@@ -260,7 +268,7 @@ def condition_failures(population, breaks_of):
     """(layers, cap, OVERFLOW, first breaks) of every run whose R breaks a condition."""
     failures = []
     for ctx, _, _, cap, reduced, _ in population:
-        breaks = breaks_of(reduced, 2 * ctx["layers"])
+        breaks = breaks_of(reduced, 2 * ctx["layers"], ctx["sigma2"])
         if breaks:
             failures.append((ctx["layers"], cap, reduced["overflow"], breaks[:3]))
     return failures
@@ -269,13 +277,15 @@ def condition_failures(population, breaks_of):
 def test_size_condition(population):
     failures = condition_failures(population, size_breaks)
     assert not failures, (len(failures), sum(run[2] for run in failures), failures[:5])
-    assert sum(not run[4]["cap_reached"] for run in population) > len(population) // 2
+    checked = [run for run in population if not singular(run[4], run[0]["sigma2"])]
+    assert len(checked) > len(population) // 2
+    assert sum(run[4]["cap_reached"] for run in checked) > len(population) // 10
 
 
 def test_lovasz_condition(population):
     failures = condition_failures(population, lovasz_breaks)
     assert not failures, (len(failures), sum(run[2] for run in failures), failures[:5])
-    checked = sum(not (run[4]["cap_reached"] or run[4]["degenerate"]) for run in population)
+    checked = sum(not (run[4]["cap_reached"] or singular(run[4], run[0]["sigma2"])) for run in population)
     assert checked > len(population) // 4
 
 
@@ -284,17 +294,20 @@ def test_condition_checks_fail_where_they_should():
     r[0][1] = 505
     r[2][2] = 500
     plain = {"r": r, "cap_reached": False, "overflow": False, "degenerate": False}
-    assert size_breaks(plain, 4) == [(0, 1)] and lovasz_breaks(plain, 4) == [2]
-    assert size_breaks(dict(plain, overflow=True), 4) == [(0, 1)]
-    assert lovasz_breaks(dict(plain, overflow=True), 4) == [2]
-    assert size_breaks(dict(plain, degenerate=True), 4) == []
-    assert lovasz_breaks(dict(plain, degenerate=True), 4) == []
+    assert size_breaks(plain, 4, 0) == [(0, 1)] and lovasz_breaks(plain, 4, 0) == [2]
+    assert size_breaks(dict(plain, overflow=True), 4, 0) == [(0, 1)]
+    assert lovasz_breaks(dict(plain, overflow=True), 4, 0) == [2]
+    assert size_breaks(dict(plain, degenerate=True), 4, 0) == []
+    assert lovasz_breaks(dict(plain, degenerate=True), 4, 0) == []
+    assert size_breaks(dict(plain, degenerate=True), 4, 1) == [(0, 1)]
+    assert lovasz_breaks(dict(plain, degenerate=True), 4, 1) == [2]
     capped = dict(plain, cap_reached=True)
-    assert size_breaks(capped, 4) == [] and lovasz_breaks(capped, 4) == []
+    assert size_breaks(capped, 4, 0) == [(0, 1)] and lovasz_breaks(capped, 4, 0) == []
+    assert size_breaks(dict(capped, degenerate=True), 4, 0) == []
     r[0][0] = 0
-    assert size_breaks(plain, 4) == [(0, 1)]
-    assert size_breaks(dict(plain, overflow=True), 4) == [(0, 1)]
-    assert size_breaks(dict(plain, degenerate=True), 4) == []
+    assert size_breaks(plain, 4, 0) == [(0, 1)]
+    assert size_breaks(dict(plain, overflow=True), 4, 0) == [(0, 1)]
+    assert size_breaks(dict(plain, degenerate=True), 4, 0) == []
 
 
 def residual_ratios(population, caps):
@@ -448,7 +461,7 @@ def test_overflow_in_final_reduction_keeps_state():
     assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
 
     # mu would be 410. No reduction in these words meets the size condition, and OVERFLOW does not excuse it.
-    assert size_breaks(reduced, 4) == [(0, 2), (1, 3)]
+    assert size_breaks(reduced, 4, 0) == [(0, 2), (1, 3)]
 
 
 def real_upper_form(upper):
@@ -469,7 +482,7 @@ def test_final_group_pushes_a_row_past_16_bits():
     assert not reduced["overflow"] and reduced["skipped"] == []
     assert reduced["t"][1][3] == -40 and reduced["t"][0][3] == 49
     assert reduced["r"][0][3] == -53600 + 49 * 1100 and reduced["r"][1][3] == 0
-    assert size_breaks(reduced, 4) == [] and lovasz_breaks(reduced, 4) == []
+    assert size_breaks(reduced, 4, 0) == [] and lovasz_breaks(reduced, 4, 0) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
@@ -492,7 +505,7 @@ def test_zero_diagonal_row_past_16_bits_overflows():
     assert reduced["degenerate"] and reduced["overflow"] and not reduced["cap_reached"]
     assert reduced["swaps"] == 0 and reduced["skipped"] == [1]
     assert reduced["r"][1][3] == -60000 + 65536 and reduced["r"][2][3] == 0 and reduced["t"][2][3] == -20
-    assert size_breaks(reduced, 4) == [] and lovasz_breaks(reduced, 4) == []
+    assert size_breaks(reduced, 4, 0) == [] and lovasz_breaks(reduced, 4, 0) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
@@ -508,7 +521,7 @@ def test_zero_diagonal_group_sets_both_flags():
     reduced = lll.reduce(real, 3, 0, 16)
     assert reduced["degenerate"] and reduced["overflow"] and reduced["skipped"] == [0]
     assert reduced["r"][0][4] == -60000 + 65536 and reduced["t"][2][4] == -20
-    assert size_breaks(reduced, 6) == [] and lovasz_breaks(reduced, 6) == []
+    assert size_breaks(reduced, 6, 0) == [] and lovasz_breaks(reduced, 6, 0) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
 
 
@@ -536,7 +549,7 @@ def test_wide_row_channel_meets_both_conditions(modulation):
     reduced = lll.reduce(real, 8, modulation, 16)
     assert reduced["swaps"] == 16 and not reduced["cap_reached"]
     assert not reduced["overflow"] and not reduced["degenerate"] and reduced["skipped"] == []
-    assert size_breaks(reduced, 16) == [] and lovasz_breaks(reduced, 16) == []
+    assert size_breaks(reduced, 16, ctx["sigma2"]) == [] and lovasz_breaks(reduced, 16, ctx["sigma2"]) == []
     assert widest_final_row(real, 8, modulation, 16) > 32767
     assert np.abs(reduced["tinv"]).sum(axis=1).max() > 15
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 8, modulation, 16))

@@ -75,7 +75,7 @@ def list_entries(valid, metric, z, layers, modulation, sigma2, inv_s2, t=None):
 def make_entries(fields, layers, modulation, k, perm, erased=None, sent_bits=None, marked=None):
     """One window entry per RE. perm is one permutation or one per RE.
 
-    marked flags the REs whose matrix had a framing error. sent_bits holds the transmitted bits in NR order.
+    marked flags the REs whose context was marked in error. sent_bits holds the transmitted bits in NR order.
     They are not part of the entry and only let the decoder model derive a priori LLRs.
     """
     count = fields["valid"].shape[0]

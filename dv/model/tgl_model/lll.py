@@ -199,8 +199,8 @@ def reduce(real, layers, modulation, cap, final=True):
     Returns r, q, d, recip, t, tinv as int64 arrays, the status (swaps, cap_reached, overflow,
     degenerate), iterations (passes of the loop, the one that ends it included), rotations, the
     (k, cg, sg) of every swap in order, and skipped, the final size reduction groups j that were
-    not made because they overflow, highest first. R is given as the low 16 bits of every entry.
-    With final False the state is that after the loop.
+    not made because they overflow, highest first, any of which marks the context in error. R is
+    given as the low 16 bits of every entry. With final False the state is that after the loop.
     """
     state = _State(real, layers, modulation)
     n = state.n

@@ -36,7 +36,7 @@ BEAT_BYTES = 32
 JOB_KEYS = {"tag", "first_prb", "prb_count", "symbols", "layers", "ports", "modulation", "k", "bank", "pass",
             "swap_cap", "window_base", "snr_db", "sigma2", "channel", "gain", "sigma2_spread", "sample_gain",
             "s_re_framing", "s_ch_framing", "samples", "apriori", "apr_hold_until", "apr_hold_res", "s_apr_framing",
-            "matrix"}
+            "matrix", "matrices"}
 CASE_KEYS = {"name", "seed", "jobs", "phases", "sink", "s_re_gap_percent", "s_ch_gap_percent", "measure",
              "decoder", "reach", "count_re_in", "overlaps", "steady", "first_reset_cycles", "reset_values",
              "sweep"}
@@ -101,12 +101,14 @@ def draw_channels(rng, job):
         for j in range(layers):
             h[:, j, j] = job["gain"]
     elif kind == "given":
-        # The same matrix for every PRB, one [I, Q] pair per port and layer.
-        given = np.array([[complex(*entry) for entry in row] for row in job["matrix"]])
-        if given.shape != (ports, layers):
-            raise ValueError("matrix is {} by {}, the job has {} ports and {} layers".format(
-                *given.shape, ports, layers))
-        h[:] = given
+        # The same matrix for every PRB, or the matrices in turn, one [I, Q] pair per port and layer.
+        matrices = job["matrices"] if "matrices" in job else [job["matrix"]]
+        for p, matrix in enumerate(matrices):
+            given = np.array([[complex(*entry) for entry in row] for row in matrix])
+            if given.shape != (ports, layers):
+                raise ValueError("matrix is {} by {}, the job has {} ports and {} layers".format(
+                    *given.shape, ports, layers))
+            h[p::len(matrices)] = given
     if "sigma2" in job:
         sigma2 = float(job["sigma2"])
     else:
@@ -253,7 +255,10 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True, search_stats=False):
         mask = prb_of == p
         nr_order[mask] = to_nr_order(soft[mask], contexts[p]["perm"], layers)
 
-    flags = erased | np.isin(prb_of, sorted(ch_error))
+    # A context whose final size reduction dropped a group is marked in error as for a framing error of its
+    # matrix, and the job's last beat then carries the flag as well.
+    marked = ch_error | {p for p, ctx in enumerate(contexts) if ctx["reduced"]["skipped"]}
+    flags = erased | np.isin(prb_of, sorted(marked))
     entries = None
     if job["pass"] == 1:
         perm_re = np.array([contexts[p]["perm"] for p in prb_of], dtype=np.int64)
@@ -261,7 +266,7 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True, search_stats=False):
         entries = iter_pass.make_entries(fields, layers, modulation, job["k"], perm_re, erased,
                                          bits.reshape(res, -1), flags & ~erased)
 
-    job_error = re_error or bool(ch_error)
+    job_error = re_error or bool(marked)
     errors = set()
     if framing:
         errors.add("RE_EARLY_LAST" if framing["kind"] == "early" else "RE_LATE_LAST")

@@ -85,6 +85,8 @@ def meets(want, reduced, events):
         return reduced["iterations"] >= SLOW_ITERATIONS and not reduced["overflow"]
     if want == "cap_degenerate":
         return bool(reduced["cap_reached"]) and bool(reduced["degenerate"])
+    if want == "complete":
+        return not reduced["overflow"] and not reduced["cap_reached"]
     if want in events:
         return events[want] > 0
     return bool(reduced[want])
@@ -237,9 +239,10 @@ def plan(rng):
     for layers, ports, modulation, cap in ((3, 5, QAM16, 1), (4, 4, QAM64, 2), (6, 12, QPSK, 1), (8, 16, QAM16, 3)):
         phases["random"].append(spec("zero_column", layers, ports, modulation, 0, cap, "cap_degenerate"))
 
-    # a final size reduction that holds rows above 16 bits, at every modulation
+    # a final size reduction that holds rows above 16 bits, at every modulation, which must end without
+    # OVERFLOW and CAP
     for modulation in (QPSK, QAM16, QAM64, QAM256):
-        phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16))
+        phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16, "complete"))
 
     # overflow of an entry or of mu, and of a row with a zero diagonal in the final size reduction
     phases["random"].append(spec("rayleigh", 3, 6, QAM16, 16, 16, "overflow", upper=ZERO_ROW_UPPER))
@@ -263,7 +266,7 @@ def plan(rng):
                            spec("heavy", 5, 10, QPSK, 164, 16, "saturated", displacement=29000),
                            spec("heavy", 8, 16, QAM256, 16, 16, "skipped"),
                            spec("heavy", 8, 16, QAM64, 16, 255, "skipped"),
-                           spec("wide_row", 8, 8, QAM256, channel.WIDE_ROW_SIGMA2, 16)]
+                           spec("wide_row", 8, 8, QAM256, channel.WIDE_ROW_SIGMA2, 16, "complete")]
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
@@ -321,13 +324,17 @@ def sigma_part_line(item):
 
 # FILES
 
-def header(rng, item):
+def header_fields(rng, item):
     record, item_spec = item["ctx"], item["spec"]
-    return mat_hdr({"slot": rng.integers(0, 512), "bank": rng.integers(0, 2), "prb": rng.integers(0, 273),
-                    "layers": item_spec["layers"], "ports": item_spec["ports"],
-                    "modulation": item_spec["modulation"], "swap_cap": item_spec["cap"],
-                    "perm": pack_perm(record["perm"]), "sigma2": record["sigma2"], "sigma": record["sigma"],
-                    "inv_s2": record["inv_s2"], "error": int(rng.random() < 0.1)})
+    return {"slot": rng.integers(0, 512), "bank": rng.integers(0, 2), "prb": rng.integers(0, 273),
+            "layers": item_spec["layers"], "ports": item_spec["ports"], "modulation": item_spec["modulation"],
+            "swap_cap": item_spec["cap"], "perm": pack_perm(record["perm"]), "sigma2": record["sigma2"],
+            "sigma": record["sigma"], "inv_s2": record["inv_s2"], "error": int(rng.random() < 0.1)}
+
+
+def out_header(fields, reduced):
+    """The header leaves with the error mark set when the final size reduction dropped a group."""
+    return dict(fields, error=fields["error"] | int(bool(reduced["skipped"])))
 
 
 def beat_line(kind, index, data, status=None):
@@ -350,13 +357,15 @@ def timing_line(events):
 
 
 def write(out_dir, rng, phases, items):
-    files = {"plan.hex": [], "hdr.hex": [], "in.hex": [], "out.hex": [], "channel.hex": [], "extension.hex": [],
-             "timing.hex": []}
+    files = {"plan.hex": [], "hdr.hex": [], "hdr_out.hex": [], "in.hex": [], "out.hex": [], "channel.hex": [],
+             "extension.hex": [], "timing.hex": []}
     files["plan.hex"] = ["{:08x}".format(len(phases[name])) for name in PHASES]
     for item in items:
         reduced = item["reduced"]
         status = prep.status_word(reduced)
-        files["hdr.hex"].append(hex_word(header(rng, item), 120))
+        fields = header_fields(rng, item)
+        files["hdr.hex"].append(hex_word(mat_hdr(fields), 120))
+        files["hdr_out.hex"].append(hex_word(mat_hdr(out_header(fields, reduced)), 120))
         files["in.hex"] += [beat_line(kind, index, data) for kind, index, data in prep.qr_beats(item["real"])]
         files["out.hex"] += [beat_line(kind, index, data, status)
                              for kind, index, data in prep.lll_beats(reduced)]

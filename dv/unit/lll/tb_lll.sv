@@ -52,6 +52,7 @@ module tb_lll;
   // VECTORS
   logic [31:0] plan_mem[PHASES];
   logic [127:0] hdr_mem[MAX_CONTEXTS];
+  logic [127:0] hdr_out_mem[MAX_CONTEXTS];  // with the error mark of a dropped final group
   logic [IN_BEAT_W-1:0] in_mem[MAX_CONTEXTS*IN_BEATS];
   logic [OUT_BEAT_W-1:0] out_mem[MAX_CONTEXTS*OUT_BEATS];
   logic [ROW_W-1:0] channel_mem[MAX_CONTEXTS*MAX_PORTS];
@@ -82,6 +83,7 @@ module tb_lll;
         || phase_count[PHASE_EVENTS] < 2 * SLOT_WAITS)
       $fatal(1, "tb_lll: phases too short in %s", vector_dir);
     $readmemh({vector_dir, "/hdr.hex"}, hdr_mem, 0, contexts - 1);
+    $readmemh({vector_dir, "/hdr_out.hex"}, hdr_out_mem, 0, contexts - 1);
     $readmemh({vector_dir, "/in.hex"}, in_mem, 0, contexts * IN_BEATS - 1);
     $readmemh({vector_dir, "/out.hex"}, out_mem, 0, contexts * OUT_BEATS - 1);
     $readmemh({vector_dir, "/channel.hex"}, channel_mem, 0, contexts * MAX_PORTS - 1);
@@ -431,7 +433,7 @@ module tb_lll;
     end
     bad = prep_out.kind !== prep_kind_e'(word[518:516]) || prep_out.index !== word[515:512]
         || prep_out.status !== word[530:520] || prep_out.last !== (b == OUT_BEATS - 1)
-        || prep_out.hdr !== mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+        || prep_out.hdr !== mat_hdr_t'(hdr_out_mem[c][HDR_W-1:0]);
     if (bad) begin
       fail($sformatf(
            "context %0d beat %0d: kind %0d index %0d status %h last %b, expected %0d %0d %h %b%s",
@@ -445,7 +447,7 @@ module tb_lll;
            word[515:512],
            word[530:520],
            b == OUT_BEATS - 1,
-           (prep_out.hdr !== mat_hdr_t'(hdr_mem[c][HDR_W-1:0])) ? ", header differs" : ""
+           (prep_out.hdr !== mat_hdr_t'(hdr_out_mem[c][HDR_W-1:0])) ? ", header differs" : ""
            ));
     end
     if (prep_out.data !== word[511:0]) begin

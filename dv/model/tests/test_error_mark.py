@@ -1,0 +1,156 @@
+import json
+import os
+
+import numpy as np
+import pytest
+from lll_reference import lll as reference_lll
+from test_lll import build
+
+from tgl_model import channel, lll, prep
+from tgl_model.constants import MAX_LEVELS
+from tgl_model.detector import prepare_batch
+from tgl_model.fixed import recip
+from tgl_model.top import ERROR_BITS, run_case
+
+CASE = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "lll_wide_row.json")
+LLL_OVERFLOW = 1 << ERROR_BITS["LLL_OVERFLOW"]
+
+
+def real_upper_form(upper):
+    """A real form from a real upper-triangular code matrix, 1024 on the diagonal past its size."""
+    size = len(upper)
+    r = np.eye(MAX_LEVELS, dtype=np.int64) * 1024
+    r[:size, :size] = np.array(upper, dtype=np.int64)
+    return {"r": r, "q": np.zeros((MAX_LEVELS, 32), dtype=np.int64), "d": np.zeros(MAX_LEVELS, dtype=np.int64),
+            "recip": np.array([recip(int(v), 10, 14, 24) for v in np.diagonal(r)])}
+
+
+def reduce_both(real, layers, cap):
+    reduced = lll.reduce(real, layers, 0, cap)
+    expected = reference_lll(real["r"], real["q"], real["d"], layers, 0, cap)
+    for key in ("skipped", "overflow"):
+        assert reduced[key] == expected[key], key
+    assert np.array_equal(reduced["r"], np.array(expected["r"], dtype=np.int64))
+    return reduced
+
+
+# CONSTRUCTED BASES
+
+def test_skipped_group_leaves_its_row_as_the_groups_above_left_it():
+    # Group 2 takes R[1][3] to -60000 and group 1, with a zero diagonal, is not made, so the context
+    # gets the low 16 bits of that entry.
+    reduced = reduce_both(real_upper_form([[1000, 0, 0, 0], [0, 0, 3000, 0], [0, 0, 1000, 20000],
+                                           [0, 0, 0, 1000]]), 2, 16)
+    assert reduced["skipped"] == [1] and reduced["overflow"]
+    assert reduced["r"][1][3] == -60000 + 65536
+
+    # Only the final size reduction sees the zero diagonal of row 0. Group 2 takes R[0][4] to -60000.
+    reduced = reduce_both(real_upper_form([[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0],
+                                           [0, 0, 0, 1000, 0, 0], [0, 0, 0, 0, 1000, 0],
+                                           [0, 0, 0, 0, 0, 1000]]), 3, 16)
+    assert reduced["skipped"] == [0]
+    assert reduced["r"][0][4] == -60000 + 65536
+
+
+def test_skipped_group_whose_row_fits():
+    # The cap of 0 stops the loop at k = 1. Group 2 would take R[0][3] to -600000, so it is not made,
+    # and row 2 keeps 20000, which is not size reduced against R[2][2] = 1000.
+    reduced = reduce_both(real_upper_form([[1000, 0, 30000, 0], [0, 100, 0, 0], [0, 0, 1000, 20000],
+                                           [0, 0, 0, 1000]]), 2, 0)
+    assert reduced["overflow"] and reduced["skipped"] == [2]
+    assert reduced["r"][2][3] == 20000
+
+    # mu of 410 stops both groups, and the rows keep the loop's entries.
+    reduced = reduce_both(real_upper_form([[10, 0, 4096, 0], [0, 10, 0, 4096], [0, 0, 2000, 0],
+                                           [0, 0, 0, 2000]]), 2, 16)
+    assert reduced["skipped"] == [1, 0]
+
+
+def test_row_brought_back_by_a_lower_group_skips_nothing():
+    real = prep.real_form(prepare_batch([channel.wide_row_channel()], [channel.WIDE_ROW_SIGMA2], [8], [8])[0])
+    reduced = lll.reduce(real, 8, 0, 16)
+    assert not reduced["overflow"] and not reduced["skipped"]
+
+
+def test_build_without_reduction_skips_nothing():
+    real = real_upper_form([[1000, 0, 0, 0], [0, 0, 3000, 0], [0, 0, 1000, 20000], [0, 0, 0, 1000]])
+    assert not lll.identity(real)["skipped"]
+
+
+# POPULATIONS
+
+@pytest.mark.parametrize("name", ["short", pytest.param("full", marks=pytest.mark.long)])
+def test_skipped_groups_agree_with_element_loop(name):
+    """Every run that skips a group skips the same groups in the element loop, and leaves OVERFLOW."""
+    skipped = 0
+    for ctx, real, modulation, cap, reduced, _ in build(name):
+        if not reduced["skipped"]:
+            continue
+        skipped += 1
+        assert reduced["overflow"]
+        expected = reference_lll(real["r"], real["q"], real["d"], ctx["layers"], modulation, cap)
+        assert reduced["skipped"] == expected["skipped"], (ctx["layers"], cap, reduced["skipped"])
+    if name == "full":
+        assert skipped > 0, skipped
+
+
+# TOP-LEVEL CASE
+
+def read(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def case_jobs():
+    with open(CASE) as handle:
+        return json.load(handle)
+
+
+def contexts_of(job):
+    h = [np.array([[complex(*entry) for entry in row] for row in matrix]) for matrix in job["matrices"]]
+    contexts = prepare_batch([channel.pad_channel(*channel.quantize(matrix)) for matrix in h],
+                             [channel.quantize_sigma2(job["sigma2"])] * len(h), job["layers"], job["ports"])
+    return [lll.reduce(prep.real_form(ctx), job["layers"], 1, job["swap_cap"]) for ctx in contexts]
+
+
+def test_wide_row_case_holds_each_kind():
+    """PRB 0 leaves R outside 16 bits, PRB 1 skips a group whose row fits, and PRB 2 has no flag."""
+    runs = contexts_of(case_jobs()["jobs"][0])
+    assert [bool(run["skipped"]) for run in runs] == [True, True, False]
+    outside = [any(not -32768 <= int(value) <= 32767 for row in run["r"] for value in row) for run in runs]
+    assert not any(outside)  # R leaves as its low 16 bits
+    assert not any(runs[2][flag] for flag in ("overflow", "cap_reached", "degenerate"))
+    assert not any(run["cap_reached"] or run["degenerate"] for run in runs)
+
+
+@pytest.mark.parametrize("lr", [True, False])
+def test_wide_row_case_flags_only_its_contexts(tmp_path, lr):
+    case = case_jobs()
+    run_case(case, tmp_path, lr, False)
+    m_llr = read(tmp_path / "m_llr.txt")
+    first = case["jobs"][0]
+    per_symbol = 12 * first["prb_count"]
+    res = per_symbol * first["symbols"]
+    flags = [line[5] == "101" for line in m_llr[:res]]
+    assert all(line[5] in ("001", "101") for line in m_llr[:res])
+    marked = [lr and (index % per_symbol < 24 or index == res - 1) for index in range(res)]
+    assert flags == marked
+    assert {line[5] for line in m_llr[res:]} == {"002"}
+    error = "R 010 {:08x} ffffffff".format(LLL_OVERFLOW if lr else 0)
+    assert error in open(tmp_path / "host.txt").read().splitlines()
+
+
+def test_store_of_marked_context_marks_its_entries(tmp_path):
+    first = dict(case_jobs()["jobs"][0], tag=7, window_base=100, **{"pass": 1})
+    rescore = {"tag": 8, "first_prb": 0, "prb_count": first["prb_count"], "symbols": first["symbols"],
+               "layers": first["layers"], "ports": first["ports"], "modulation": first["modulation"],
+               "k": first["k"], "bank": 1, "window_base": 100, "pass": 2, "apriori": {"kind": "weak"}}
+    run_case({"name": "store", "seed": 5, "jobs": [first, rescore]}, tmp_path)
+    m_llr = read(tmp_path / "m_llr.txt")
+    per_symbol = 12 * first["prb_count"]
+    res = per_symbol * first["symbols"]
+    # A rescore job takes its marks from the window, and they do not flag its last beat.
+    marked = [index % per_symbol < 24 for index in range(res)]
+    stored = [line[5] == "107" for line in m_llr[:res]]
+    rescored = [line[5] == "108" for line in m_llr[res:]]
+    assert stored == marked[:-1] + [True] and rescored == marked
