@@ -523,17 +523,23 @@ Runs 3 and 4 also spend much of their room on hold buffers. The input ports have
 
 The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. Since no row holds the loop now, it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
 
-Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,351 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the 20 ps minimum of an input is measured against the tree and not against the ideal clock. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed.
+Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,344 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the 20 ps minimum of an input is measured against the tree and not against the ideal clock. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed. Laid out again for the runs below (``make pnr-lll_qrot`` and ``make pnr-lll_qstore`` at 22b5c11 and 4949ebe), they gave the same cells and slacks.
 
-The core passed ``make pnr-layout-lll_core`` at b600759 with ``PNR_CORES=4``:
+The core is laid out on the RTL of deffaf8, whose swap loop no longer limits the row sum of ``T^-1``. Synthesis gave 135,886 cells, of which 17,789 are registers, and met the clock by 31 ps by its estimate, on the path from the Givens pair of the loop (``cg``) into its rotation products. The die is 314.1 um square.
 
-===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
-Unit         Commit    Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
-===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
-lll_core     b600759   255,803  30 %   130 ps    14 ps    768 ps    6 ps     0    71 s   509 s
-===========  ========  =======  =====  ========  =======  ========  =======  ===  =====  =====
+The virtual clock of the ports has one latency for both corners, from the earliest arrival of the clock at BC to the latest at WC. An input is therefore launched at the BC latency and captured at the WC latency, some 250 to 300 ps later, and an output is captured at BC as late as at WC. Before repair about 18,000 endpoints miss hold, the registers behind the inputs at WC and the outputs at BC. Each repair before routing stops at its limit of buffers (about 38,000 after the clock tree and 45,000 after global routing), so the repair on the extracted routes has to finish the padding. Both runs were made by ``make pnr-lll_core`` with ``PNR_CORES=2`` on a machine shared with other layouts:
 
-Synthesis gave 137,043 cells, of which 17,827 are registers, and the die is 315.2 um square. Global routing began 222,558 tracks over and ended 15,823 tracks over on gcell edges that all had free tracks, and detailed routing ended with no DRC violation and every net routed. The worst setup path at WC runs from ``in_kind`` through the load decode to a word of R. The outputs were known after the reset, the routed netlist was proved equal to the RTL, and the abstract has 8,390 signal pins on M4 and 7,963 on M5.
+===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
+Run  Commit   Density  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
+===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
+1    22b5c11  0.6      280,961  34 %   12 ps     -244 ps  518 ps    -153 ps  0    107 s  7,175 s
+2    4949ebe  0.35     271,001  33 %   104 ps    9 ps     681 ps    5 ps     0    101 s  1,720 s
+===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
+
+* Run 1 placed the cells at the platform's density of 0.6. The flops of the arrays gathered under their pins in bands along the north and south edges, which the hold buffers filled to over 90 %, while most of the west half of the core stayed empty. The repair on the extracted routes ran 37 rounds and brought the endpoints short of hold from 6,866 to 1,172, but the worst stayed at -244 ps at WC, from ``group_t`` through one AND-OR gate into a word of T, where the rows had no room left for a buffer. At BC the outputs of the arrays (``tinv_mat``, ``r_mat`` and ``t_mat``) stayed up to 153 ps short.
+* Run 2 spread the cells at a density of 0.35 (``PNR_DENSITY_lll_core``). Its clock tree came out at 520 to 529 ps at WC instead of 656 to 663 ps, the repair after global routing left -174 ps of hold slack instead of -271 ps, and the repair on the extracted routes met hold in 4 rounds. Global routing began 189,311 tracks over and ended 9,719 over, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``n`` into a word of T. The abstract has 5,643 signal pins on M4 and 10,701 on M5.
+
+The core of b600759, which still limited the row sum, had passed at the platform's density with 255,803 cells.
 
 The engine places the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge has to cross another block (``syn/pnr/lll_engine_blocks.tcl``). Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
 
@@ -558,6 +564,23 @@ The worst setup path runs from ``in_valid`` through the write enable of the Q ro
 
 The release pass (``make pnr`` at 95dddb0) laid the engine out again from the same RTL, constraints and scripts and gave the same cell count and the same slacks, so release 1.1 keeps this miss. A register on the Q store's write, with the rotation's ``loaded`` delayed to match, would take the Q store's 1,358 ps out of the input path. It delays the rotation of the Q rows by a cycle and can lengthen the preparation chain, which has no cycle to spare, so it was not made for the release.
 
+The engine was laid out again on the core of run 2 above and on the new layouts of the Q store and the Givens rotation, by ``make pnr-lll_engine`` with ``PNR_CORES=2`` on the RTL of b214ef0, which sets the header's error bit for a dropped final group. Synthesis gave 875 cells, 271 of them registers and the three boxes among them, and its estimate missed the clock by 1 ps on the reset into the core. The floorplan is that of run 6, with 43.0 um east and 141.9 um south between the core and the small blocks. Global routing began 211,917 tracks over and ended 135 over, and detailed routing ended with no DRC violation and every net routed. Run 7 had the row of run 6, and in run 8 timing is repaired again on the extracted routes (``PNR_ROUTED_HOLD_MARGIN_lll_engine``), because both repairs before routing stopped at their limit of buffers (14,493 and 18,294):
+
+===  =======  =====  ========  =======  ========  =======  ===  ======  =====  =====
+Run  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Routed  Proof  Flow
+===  =======  =====  ========  =======  ========  =======  ===  ======  =====  =====
+7    76,088   27 %   -464 ps   -58 ps   247 ps    -42 ps   0    yes     1 s    592 s
+8    77,234   27 %   -461 ps   6 ps     248 ps    6 ps     0    yes     1 s    676 s
+===  =======  =====  ========  =======  ========  =======  ===  ======  =====  =====
+
+Both routed netlists were proved equal to the RTL with the blocks compared at their pins. In run 7 hold failed at the core's inputs from the ports (``in_kind`` and ``group_tinv_row`` among them) at WC, where the core's model asks for 193 ps of hold, and at BC on outputs from the engine's own registers (``final_start``). The repair on the extracted routes met hold at both corners in 3 rounds. Setup at WC still fails in run 8, on paths from the engine's inputs into its blocks:
+
+* From ``in_kind`` through the decode of ``q_we`` to the Q store, 461 ps short. The virtual clock now launches it at 1,724 ps, 910 ps of late latency and the 30 % share, because its late latency takes in the tree inside the core that the core's model gives. From the port on the north edge to the Q store's pin in the south-east corner its buffer, the decode and eleven repeaters take 673 ps, while the Q store's model asks for 1,361 ps ahead of its clock and leaves 212 ps.
+* From ``in_valid`` through the decode of ``first_beat`` to the core, 319 ps short. The core's model asks for 1,220 ps ahead of its clock at ``first_beat`` and leaves 153 ps, which the port's buffer and the two AND gates of the decode nearly take up without any wire.
+* From ``in_index`` to the Q store, 310 ps short.
+
+The core and the Q store time these inputs at the full 30 % share in their own layouts, so whatever logic and wire the engine puts between its port and a block's pin must fit into the slack that the block's own paths leave. Moving the Q store towards the ports could shorten the first path, but no placement meets the second, so no further layout setting was tried. The engine needs these inputs registered in front of the blocks, or smaller input shares at the blocks' pins that face its logic.
+
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
 
@@ -566,6 +589,8 @@ The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the select of t
 ``syn/pnr/lll_blocks.tcl`` places the final size reduction in the middle of the core and an engine on each of two opposite sides. The engine's pins toward the final size reduction lie where the engine's own layout put them, so the script counts them by the edge of the engine abstract that they sit on. The engines go east and west of the final size reduction, or north and south when more of these pins lie on the engines' north and south edges, and each engine is mirrored where its pins lie on the far edge. The free room is split so that each channel beside the final size reduction is twice as wide as the room at the die edge, and a ring of 10 um around each block stays free of cells. The core must be wider than the three blocks side by side, which sets its utilization of 30 % for an engine about 720 um square, our estimate from the engine's release floorplan. The script was tried on small stand-in abstracts in both arrangements, and it stops with an error when the blocks do not fit.
 
 The release pass (``make pnr`` at 95dddb0) ran the row on the failing engine's abstract, as the block flow allows. It stopped there when the disk filled, and ``make pnr-lll`` at the same commit then took it through synthesis (678 cells, the three boxes among them), floorplan, block placement and placement on a die 1,880 um square at 31 % utilization. Timing-driven global placement ended with a worst slack of -6.6 ns and a wire length of 27.1 m, and the timing repair of the clock tree stage used up the machine's 23 GB of memory and was killed, so the row has no routed result.
+
+The row was run twice more on the layouts of lll_final at ee5eac4 and of lll_engine on the RTL of b214ef0, by ``make pnr-lll`` with ``PNR_CORES=4`` and the machine otherwise idle. The first run stopped as at 95dddb0: the timing repair after the clock tree reached 24.4 GB within a minute and was killed. The second skipped the repairs after the clock tree and global routing (``PNR_SKIP_REPAIR_lll``). Its timing-driven global placement ended with a worst slack of -2.4 ns, the clock tree was built, and global routing stopped after 13 of its 30 extra rounds with 3,033,266 tracks over on 1,137,420 gcell edges. The router reports that 31,869 nets must cross the channel between the west engine and the final size reduction, where it counts 19,514 tracks. The side-by-side floorplan therefore cannot route, whatever the timing, and the dispatch needs a plan in which each engine's words meet the final size reduction along a longer edge, or a final size reduction split per engine.
 
 Before the release we took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
 

@@ -50,6 +50,12 @@ ifneq ($(pnr_blocks),)
 else ifneq ($(pnr_holders),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
+# A unit whose timing repair after the clock tree and global routing runs out of memory may skip both
+# repairs. Its timing is still checked on the routed result.
+ifneq ($(PNR_SKIP_REPAIR_$(PNR_UNIT)),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = $(PNR_UTIL_$(PNR_UNIT))

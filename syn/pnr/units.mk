@@ -535,6 +535,10 @@ PNR_MACROS_lll :=
 PNR_BLOCKS_lll := lll_engine lll_final
 PNR_PLACEMENT_lll := syn/pnr/lll_blocks.tcl
 PNR_RESET_OUTPUTS_lll :=
+# The timing repair after the clock tree took all 23 GB of the machine within a minute in two runs, so
+# the row skips the repairs after the clock tree and global routing. It then stops in global routing
+# (doc/design.rst, Reduction dispatch).
+PNR_SKIP_REPAIR_lll := 1
 
 # The gain compensations of the QR array are laid out as blocks of its internal units, one row per
 # parameter set. Every parameter that the units set is listed, so that each box of a unit matches its
