@@ -146,18 +146,18 @@ channel ingress, last row beat to the first row     16          12
 offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         416
-reduction at the cap of 16, last QR beat to last    600         546 bound,
-reduced beat                                                    530 seen
+reduction at the cap of 16, last QR beat to last    600         546 bound
+reduced beat
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
 total                                               1,024       1,024 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 416 cycles (``make run-unit_qrd`` at 75c63b5) and the 530 cycles seen in the reduction (``make run-unit_lll`` at 345db80). The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles. Its real-form output is 34 beats, so the last beat leaves 17 cycles later than the 17 complex beats did, and the QR budget grew by those 17 cycles. The reduction engines take a context every 268 cycles on average back to back (``make run-unit_lll`` at 345db80). The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+The Design column gives derived figures, except the QR array's 416 cycles, which ``unit_qrd`` requires exactly (see QR array). The measured latency and interval of the reduction are given under Reduction latency. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles, and its output is 34 beats in real form. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
 
-The registers that the layout of the QR array needs (see QR array) made the array 6 cycles longer, because the step from one boundary row to the next grew from 18 to 19 cycles and stage 7 now starts 133 cycles after its row instead of 127. We took 2 cycles back inside the array: a row now goes straight into the row registers, and the last diagonal is rounded on its way into the reciprocal unit rather than in a register of its own. That left the chain at 1,025 cycles, one above the requirement. We found no further cycle inside the array, so the reduction engine now starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The chain comes to 1,024 cycles. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
+The chain has no cycle to spare. The registers that the layout of the QR array needs put each boundary row 19 cycles after the one before, so stage 7 starts 133 cycles after its row (see QR array). To keep within the requirement, the array takes a row straight into its row registers and rounds the last diagonal on its way into the reciprocal unit rather than in a register of its own, and the reduction engine starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
 
-``top_full_prep_paced`` measures 963 cycles on cap-heavy channels at one matrix per 336 cycles, and ``top_full_prep_loaded`` 964 (``make run-top_full_prep_paced`` and ``make run-top_full_prep_loaded`` at 75c63b5). ``top_full_prep_paced`` measured 959 cycles at e98c449, before the change.
+The preparation times measured by ``top_full_prep_paced`` and ``top_full_prep_loaded`` are given in the README's table of measured results.
 
 Context store write stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -229,7 +229,7 @@ Input                              Kept at an internal unit                     
 ``live_second``                    boundary (units 0 to 6)
 =================================  ============================================  =============================
 
-An internal unit keeps 641 to 824 of its 3,137 data inputs, against 890 to 2,585 with a timing arc in its abstract, where synthesis could only drop a select bit that is constant in every slot. The unit and boundary modules are unchanged, so their layouts stay valid.
+An internal unit keeps 641 to 824 of its 3,137 data inputs, against 890 to 2,585 with a timing arc in its abstract, where synthesis could only drop a select bit that is constant in every slot. The masks are applied in ``tgl_qrd`` and leave the unit and boundary modules as they are, so their layouts stay valid.
 
 The register after the unit select of the boundary makes each step from one boundary row to the next 19 cycles instead of 18. The two registers of an internal unit keep the cells of a column 19 cycles apart. With one register a column would be 18 cycles apart, a multiple of 3, so it would meet only a third of the 15 phases, and ``gen_sched.py`` finds no schedule for 12 units that way (13 would be needed). The row words take one register, so a stage-0 cell can still start one cycle after its boundary. The lag registers sit in the internal units and not in the boundary, so the directions of a cell one cycle behind its boundary take no extra cycle. The path into them runs from a boundary register through at most one adder of the boundary engine to a register of the unit.
 
@@ -268,7 +268,7 @@ The loop issues a new ``k`` every other cycle on the guess that the iteration ah
 
 The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
 
-One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. Counted from the RTL, the second copy costs 16 pairs of 18 by 13-bit multipliers, 16 rounding adders and 1,281 registers.
+One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of 18 by 13-bit multipliers and 16 rounding adders with their registers.
 
 The final size reduction holds the entries of R above the diagonal in 18 bits, while the engines' arrays and their write-back stay 16 bits wide. The unit keeps bits 17 and 16 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word when the engine starts its final size reduction, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products, the updates and the range checks all work on the 18-bit values, so the update adders are 27 bits wide. Rows above the group are checked against 18 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider than 16 bits. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The engine sets the error bit of the header in its output register while the final size reduction's ``overflow`` of the engine is high, so a context with a dropped group is marked in error as for a framing error of its matrix. The unit checker asserts that an engine's words of R change from the start of its final size reduction to its end only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, and that every entry is in 16 bits at the end unless OVERFLOW is set. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
@@ -307,7 +307,7 @@ A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances
 
 At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 546 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The event phase constructs the cases that the other phases leave to the seed. It holds eight one-layer contexts and a two-layer context with a swap at ``k = 1``, sent 336 cycles apart. The testbench delays each of them by up to 3 cycles so that its group meets a planned slot wait, which gives every slot wait to one-layer contexts on both engines, and fails a context that misses its plan. The one-layer contexts with a slot wait of 0 leave at the floor. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group, a slot wait of 3 or a context at the floor was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. The longest context of ``unit_lll`` takes 530 cycles against the bound of 546 (``make run-unit_lll`` at 345db80, in the test command of ``.ci/run``). We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The event phase constructs the cases that the other phases leave to the seed. It holds eight one-layer contexts and a two-layer context with a swap at ``k = 1``, sent 336 cycles apart. The testbench delays each of them by up to 3 cycles so that its group meets a planned slot wait, which gives every slot wait to one-layer contexts on both engines, and fails a context that misses its plan. The one-layer contexts with a slot wait of 0 leave at the floor. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group, a slot wait of 3 or a context at the floor was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. In ``make run-unit_lll`` at 345db80 (vector seed 1), the longest context takes 530 cycles against the bound of 546, and the engines take a context every 268 cycles on average back to back. We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
@@ -344,12 +344,11 @@ The reset is timed in three parts:
 
 The synthesis of the whole design is flat and has no unit pins, so ``make synth`` checks the 30 % share where the net of each reset register ends instead. It follows the net through buffers and inverters to the first other cells, which lie inside the unit, and fails if the latest arrival there is later than 30 % of the period. A net that meets the share at its ends meets it at the unit's pin, which lies before them. Where a unit first combines the reset with its datapath reset, the net ends at that gate. The net of the QR array is followed further, through the AND of the datapath reset in ``tgl_top`` (or the gate that synthesis makes of it) to the array's own reset registers, and is held to the same share there. The arrivals rest on the wire estimate of synthesis, and the distance from a reset register to its unit is set by a layout of the top level, which no row provides.
 
-``make synth-full`` at 3519ad3 met the clock with 16 ps to spare by the estimate, and its ``reset.rpt`` gives these figures under ideal clocks:
+The README's run table gives the latest reset arrival of each build against its budget, from ``make synth-full`` and ``make synth-noiter`` at b214ef0 and ``make synth-nolr`` at ee5eac4. The ``reset.rpt`` of these runs also shows, under ideal clocks:
 
-* The worst path from a reset register has 993.5 ps of slack. It runs from the register of the reduction through the reduction's ready into the output register of the QR array.
-* The latest arrival at the end of a reset net is 328.8 ps (register unit, 428 ends), against the budget of 813.8 ps. Channel and RE ingress follow with 264.4 ps at 31 ends and the tree search with 215.8 ps at 208 ends, and every other net ends at one to three gates by 108.4 ps.
-
-The net of the register unit also ends latest in ``make synth-nolr`` at 3519ad3, at 540.0 ps (373 ends), which met the clock with 41 ps to spare. Its arrival moves by hundreds of picoseconds between builds of nearly the same logic, so it is the one to watch.
+* The net of the register unit, with 373 to 436 ends, arrives latest in every build.
+* The net of the QR array reaches the array's reset registers through the AND by 152.2 ps (full), 151.4 ps (noiter) and 151.7 ps (nolr).
+* The worst path from a reset register in the full build has 1,092.2 ps of slack. It runs from the register of the reduction through the reduction's ready into the output register of the QR array.
 
 Soft reset
 ----------
@@ -363,9 +362,7 @@ Synthesis
 
 Every port has a minimum and a maximum delay in this synthesis, ``rst_n`` included (see Reset). The target fails if a port that a path reaches has no timed path (``ports.rpt`` lists such ports), if a path from a reset register is untimed, or if a reset net misses its share of the period (``reset.rpt``).
 
-The release runs in the README are of commit 56e61b3, whose RTL is that of release 1.0. Their latest paths lay in the gain scaling of the rotation unit (full and nolr) and in a CORDIC stage of internal unit 0 of the QR array (noiter). With the register stages of the QR array (``make synth-full`` and ``make synth-noiter`` at dc392ea), the latest paths lie in CORDIC stages of internal units 10 and 11, from a registered direction into a stage (full) and from a stage into the state register (noiter). The noiter build had missed the clock by 173 ps at 7a74aaf, in two runs with the same result, on the path from the scaled candidate metrics of the LLR unit through the pair difference, rounding and clamp to ``pair_llr``. Commit 83a0e06 split the pair differences at the clamp bit and moved the clamp after the slot selection, bit-exact and with the same latency, and the build then met the clock with 35 ps to spare.
-
-Synthesis of ``tgl_iter`` alone met the clock with 19 ps to spare before the fold of the rescoring pipeline and 12 ps after it, with 163,519 and 145,695 cells and 40,311 and 32,498 registers. The fold halved the rescoring multipliers from 32 to 16.
+In the runs of the README's table (``make synth-full`` and ``make synth-noiter`` at b214ef0, ``make synth-nolr`` at ee5eac4), the latest path of every build by the estimate ends in a gain compensation register of an internal unit of the QR array (unit 0 in full, unit 9 in noiter and unit 4 in nolr). The LLR unit splits its pair differences at the clamp bit and clamps after the slot selection, because the noiter build missed the clock by 173 ps at 7a74aaf on the path from the scaled candidate metrics through the pair difference, rounding and clamp to ``pair_llr``.
 
 Place and route
 ---------------
@@ -402,37 +399,37 @@ The block flow has these limits:
 Proofs and extraction
 ~~~~~~~~~~~~~~~~~~~~~
 
-The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s undecided in ``make pnr``, and passed in 3,627 s in a second attempt run by hand on the same routed netlist with a budget of 3,900 s. ``make pnr`` now gives each proof 7,200 s, which also covers units laid out side by side on a shared machine. Every proof leaves registers free rather than matched one to one. The proofs of egress, ctx, iter, lll_loop, ingress and several control units let unknown values of the reference match anything, and no proof cuts arithmetic. The split of the context store into ``tgl_ctx`` and ``tgl_ctx_readback`` was proved unchanged only at 8 PRBs per bank, because the full-size proof ran out of its budget, and simulation covers the full size. Both corners are timed on one extraction, and the DRC count is the router's own.
+The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s undecided in ``make pnr``, and passed in 3,627 s in a second attempt run by hand on the same routed netlist with a budget of 3,900 s. ``make pnr`` therefore gives each proof 7,200 s, which also covers units laid out side by side on a shared machine. Every proof leaves registers free rather than matched one to one. The proofs of egress, ctx, iter, lll_loop, ingress and several control units let unknown values of the reference match anything, and no proof cuts arithmetic. The split of the context store into ``tgl_ctx`` and ``tgl_ctx_readback`` was proved unchanged only at 8 PRBs per bank, because the full-size proof ran out of its budget, and simulation covers the full size. Both corners are timed on one extraction, and the DRC count is the router's own.
 
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,450 ports, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. Until release 1.0 it was laid out at 40 % with its pins on M4 to M7. We kept the layer rule rather than make an exception for this block, because pins on M6 and M7 would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract below, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register (b093cc1) moves the synthesis of the engine logic, and with it some of these times by up to 95 ps, so ``syn/constraints.sdc`` takes the larger need of the two. The table gives the needs of ``make lll-final-budgets`` at 6da3448 and on the RTL of b093cc1 (the same target on a copy of the tree with that RTL), the figure of ``syn/constraints.sdc`` at 32d28f9 and the figure before, all in ps:
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the larger need of two runs of ``make lll-final-budgets``, at 6da3448 without the register and on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL). The figures are in ps:
 
-==============  ======  ==============  ========  ========  ======  ======
-Group           Kind    Timed pins      6da3448   b093cc1   Figure  Before
-==============  ======  ==============  ========  ========  ======  ======
-start           input   2 of 2          105       105       105     330
-n               input   8 of 10         330       250       330     830
-r               input   8,192 of 8,192  245       240       245     430
-t               input   4,096 of 4,096  190       190       190     445
-tinv            input   4,096 of 4,096  190       190       190     325
-recip           input   768 of 768      145       145       145     300
-done            output  2 of 2          445       445       445     1,075
-overflow        output  2 of 2          250       240       250     1,075
-degenerate      output  2 of 2          250       240       250     1,075
-group_we        output  2 of 2          1,020     1,115     1,115   1,075
-group_j         output  4 of 4          1,365     1,200     1,365   1,075
-group_r         output  1,936 of 4,096  325       345       345     1,075
-group_t         output  1,920 of 2,048  280       340       340     1,075
-group_tinv_row  output  128 of 128      325       340       340     1,075
-==============  ======  ==============  ========  ========  ======  ======
+==============  ======  ==============  ========  ========  ===================
+Group           Kind    Timed pins      6da3448   b093cc1   constraints.sdc
+==============  ======  ==============  ========  ========  ===================
+start           input   2 of 2          105       105       105
+n               input   8 of 10         330       250       330
+r               input   8,192 of 8,192  245       240       245
+t               input   4,096 of 4,096  190       190       190
+tinv            input   4,096 of 4,096  190       190       190
+recip           input   768 of 768      145       145       145
+done            output  2 of 2          445       445       445
+overflow        output  2 of 2          250       240       250
+degenerate      output  2 of 2          250       240       250
+group_we        output  2 of 2          1,020     1,115     1,115
+group_j         output  4 of 4          1,365     1,200     1,365
+group_r         output  1,936 of 4,096  325       345       345
+group_t         output  1,920 of 2,048  280       340       340
+group_tinv_row  output  128 of 128      325       340       340
+==============  ======  ==============  ========  ========  ===================
 
-The earlier figures came from two syntheses of ``tgl_lll`` at 7c83b6e, run by hand with the unit kept as a module. Every input now needs less, while group_j needs up to 290 ps more than the 1,075 ps that every output took, because its row and column compares select every word of the write-back multiplexers. The layout of 2252e01 had 1,123 ps of WC setup slack at group_j, so the old figure had not hidden a failure. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
+group_j needs the most, because its row and column compares select every word of the write-back multiplexers. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
-The router puts a buffer on each input and output that is not constant (17,135 and 4,108 of them) and a tie cell on each constant output, and after global placement it moves many of these buffers to their pins. With R in 18 bits (deffaf8) detailed routing ended with 110 violations on M2 and M4 under the pins of the north edge, and a run at 17 % utilization still had 500 after 99 iterations. The row therefore keeps two free sites on each side of every cell in global and detailed placement (``PNR_PAD_SITES_lll_final``), so that the cells under the pins take more rows and leave room between them for the vias from the pins. A partial placement blockage along the edges was tried first, and it stopped at the placement check because the tap and end cells lie under it.
+The router puts a buffer on each input and output that is not constant (17,135 and 4,108 of them) and a tie cell on each constant output, and after global placement it moves many of these buffers to their pins. With R in 18 bits (deffaf8) detailed routing ended with 110 violations on M2 and M4 under the pins of the north edge, and a run at 17 % utilization still had 500 after 99 iterations. The row therefore keeps two free sites on each side of every cell in global and detailed placement (``PNR_PAD_SITES_lll_final``), so that the cells under the pins take more rows and leave room between them for the vias from the pins. A partial placement blockage along the edges cannot serve instead, because the tap and end cells lie under it and the placement check stops on them.
 
 ``make pnr-lll_final`` at ee5eac4, whose final size reduction is that of deffaf8, passed with the padding:
 
@@ -471,9 +468,9 @@ lll_qrot, lll_qstore and lll_loop were laid out again as blocks of ``lll_engine`
 
 The release pass (``make pnr`` at 56e61b3) repeated the second attempt's floorplan under the 30 % shares. The engine was again synthesized to 44,053 cells, the clock tree repair left the unload path to ``out_data`` 988 ps short of setup at WC, and global routing stopped with 89,179 tracks short on 74,198 gcell edges after its 30 extra rounds, after 1,521 s of the flow. These are its best figures.
 
-The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file then chose those delays by a port name that the engine shares. It now chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result.
+The first two attempts also gave the engine the port delays of the final size reduction, because the constraint file of those runs chose them by a port name that the engine shares. The constraint file chooses them by the design name. Under those delays, placement timed the unload path from the beat counter through the array multiplexer to ``out_data`` 1,031 ps short of setup at WC. A run under the 30 % shares at a47c68e (``make pnr-lll_engine``) left the same path 995 ps short after the clock tree repair, and hold 898 ps short at the header register, so the setup miss is the unit's own and needs an output register. Its global routing was still over by about 122,000 tracks after its extra rounds when these figures were taken, and the run has no final result.
 
-Since b093cc1 every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register. The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, so the compares and the subtraction of the former beat counter are off that path. The port list is unchanged, and ``out_ready`` is now the ready of the output register. Counted from the RTL, each engine holds these registers for its unload:
+Every ``out_*`` port of the engine leaves from a flop, and the unload path ends in the engine's output register (see Lattice reduction). The counter of the next beat's kind and index drives the array multiplexer and the ``unload_row`` input of the Q store directly, and ``out_ready`` is the ready of the output register. Each engine holds these registers for its unload:
 
 =================  ====  ==========================
 Register           Bits  Content
@@ -489,9 +486,9 @@ Register           Bits  Content
 ``unload_part``    4     index of the next beat
 =================  ====  ==========================
 
-The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits. The seven output fields (651 bits) replace the output register of the dispatch, and the counter is one bit wider than the beat counter it replaces, so each engine has 652 registers more and ``tgl_lll`` 653 more than at e98c449.
+The header is registered with the beat because the engine's own header register takes the next context while a stalled last beat still waits.
 
-We then placed the loop's pins from the engine's floorplan. ``syn/pnr/lll_engine_plan.tcl`` gives each edge of the loop the array that it faces when the loop sits unrotated in the middle of the engine. The rows of R are split over the west and east edges, T takes the north edge by rows and T^-1 the south edge by columns, and each row or column lies beside the write buses that are indexed by it. The reciprocals, the displacement, the column-indexed swap buses of R and the rotation log take the rest of the edges. ``syn/pnr/lll_loop_pins.tcl`` runs just before the loop's pin placer (``PNR_PINS_unit``) and gives every word of 16 pins an ordered stretch of its edge in proportion to the pins on that edge, at a spacing of one track. The Q store and the Givens rotation moved into a corner of the engine. The blocks were laid out again first:
+The loop's pins are placed from the engine's floorplan. ``syn/pnr/lll_engine_plan.tcl`` gives each edge of the loop the array that it faces when the loop sits unrotated in the middle of the engine. The rows of R are split over the west and east edges, T takes the north edge by rows and T^-1 the south edge by columns, and each row or column lies beside the write buses that are indexed by it. The reciprocals, the displacement, the column-indexed swap buses of R and the rotation log take the rest of the edges. ``syn/pnr/lll_loop_pins.tcl`` runs just before the loop's pin placer (``PNR_PINS_unit``) and gives every word of 16 pins an ordered stretch of its edge in proportion to the pins on that edge, at a spacing of one track. The Q store and the Givens rotation sit in a corner of the engine. The blocks were laid out first:
 
 ==========  =======  =======  =====  ========  =======  ========  =======  ===  =====  ======
 Unit        Commit   Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
@@ -521,11 +518,11 @@ The density is that of placement, and the flow time ends where the router stoppe
 
 Runs 3 and 4 also spend much of their room on hold buffers. The input ports have a minimum delay of 20 ps on the ideal clock, while the registers that they feed (the arrays, the header register and the Q store) are clocked through the engine's clock tree, so each such path misses hold by about the tree's latency. The clock tree repair inserted 41,221 hold buffers in run 3 and 41,335 in run 4, and still left hold 438 ps short at ``hdr[58]`` and 527 ps short at ``hdr[86]``. The release pass named the same miss at the header register.
 
-The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. Since no row holds the loop now, it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. The engine is not yet routed. Both hierarchies fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports. The next steps are port delays for the engine that reflect the flops of the dispatch and the final size reduction that drive them, a clock tree balanced over the engine's registers, and the Q store placed where its pins can be reached from every side.
+The loop row keeps the pins of run 1, so that the engine can be laid out around it as a block again. No row holds the loop as a block, so it routes up to M7 as a unit of its own, and at 632e71c (``make pnr-lll_loop``) it passed with 145,032 cells at 24 % utilization, 345 ps and 41 ps of setup and hold slack at WC, 753 ps and 16 ps at BC, no DRC violation, its outputs known after reset and a proof of 58 s. Both hierarchies of runs 1 to 4 fail at the edges of their blocks, the loop's corners in run 1 and the Q store's corner in the flat runs, and runs 3 and 4 also carry the hold buffers of the input ports.
 
-Since c8e2eea the arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,344 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the 20 ps minimum of an input is measured against the tree and not against the ideal clock. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, because their RTL has not changed. Laid out again for the runs below (``make pnr-lll_qrot`` and ``make pnr-lll_qstore`` at 22b5c11 and 4949ebe), they gave the same cells and slacks.
+The arrays, the loop and the unload multiplexer form the core of the engine (``tgl_lll_core``, Lattice reduction), and the engine is laid out with the core, the Q store and the Givens rotation as blocks. The core is laid out flat as row lll_core, like the final size reduction. Its 16,344 ports set the die, so its pins take every track of M4 and M5 at 20 % utilization, and the pin placer puts each pin beside the flops that it reaches. The ports of the core and of the engine are timed on a virtual clock that the router aligns with the clock tree, as for the final size reduction, so the 20 ps minimum of an input is measured against the tree and not against the ideal clock. The reset stays on the clock. The Q store and the Givens rotation were copied from the layouts of e98c449 in the table above, whose RTL they keep. Laid out again for the runs below (``make pnr-lll_qrot`` and ``make pnr-lll_qstore`` at 22b5c11 and 4949ebe), they gave the same cells and slacks.
 
-The core is laid out on the RTL of deffaf8, whose swap loop no longer limits the row sum of ``T^-1``. Synthesis gave 135,886 cells, of which 17,789 are registers, and met the clock by 31 ps by its estimate, on the path from the Givens pair of the loop (``cg``) into its rotation products. The die is 314.1 um square.
+The core is laid out on the RTL of deffaf8, whose swap loop does not limit the row sum of ``T^-1``. Synthesis gave 135,886 cells, of which 17,789 are registers, and met the clock by 31 ps by its estimate, on the path from the Givens pair of the loop (``cg``) into its rotation products. The die is 314.1 um square.
 
 The virtual clock of the ports has one latency for both corners, from the earliest arrival of the clock at BC to the latest at WC. An input is therefore launched at the BC latency and captured at the WC latency, some 250 to 300 ps later, and an output is captured at BC as late as at WC. Before repair about 18,000 endpoints miss hold, the registers behind the inputs at WC and the outputs at BC. Each repair before routing stops at its limit of buffers (about 38,000 after the clock tree and 45,000 after global routing), so the repair on the extracted routes has to finish the padding. Both runs were made by ``make pnr-lll_core`` with ``PNR_CORES=2`` on a machine shared with other layouts:
 
@@ -538,8 +535,6 @@ Run  Commit   Density  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC
 
 * Run 1 placed the cells at the platform's density of 0.6. The flops of the arrays gathered under their pins in bands along the north and south edges, which the hold buffers filled to over 90 %, while most of the west half of the core stayed empty. The repair on the extracted routes ran 37 rounds and brought the endpoints short of hold from 6,866 to 1,172, but the worst stayed at -244 ps at WC, from ``group_t`` through one AND-OR gate into a word of T, where the rows had no room left for a buffer. At BC the outputs of the arrays (``tinv_mat``, ``r_mat`` and ``t_mat``) stayed up to 153 ps short.
 * Run 2 spread the cells at a density of 0.35 (``PNR_DENSITY_lll_core``). Its clock tree came out at 520 to 529 ps at WC instead of 656 to 663 ps, the repair after global routing left -174 ps of hold slack instead of -271 ps, and the repair on the extracted routes met hold in 4 rounds. Global routing began 189,311 tracks over and ended 9,719 over, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``n`` into a word of T. The abstract has 5,643 signal pins on M4 and 10,701 on M5.
-
-The core of b600759, which still limited the row sum, had passed at the platform's density with 255,803 cells.
 
 The engine places the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge has to cross another block (``syn/pnr/lll_engine_blocks.tcl``). Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
 
@@ -564,7 +559,7 @@ The worst setup path runs from ``in_valid`` through the write enable of the Q ro
 
 The release pass (``make pnr`` at 95dddb0) laid the engine out again from the same RTL, constraints and scripts and gave the same cell count and the same slacks, so release 1.1 keeps this miss. A register on the Q store's write, with the rotation's ``loaded`` delayed to match, would take the Q store's 1,358 ps out of the input path. It delays the rotation of the Q rows by a cycle and can lengthen the preparation chain, which has no cycle to spare, so it was not made for the release.
 
-The engine was laid out again on the core of run 2 above and on the new layouts of the Q store and the Givens rotation, by ``make pnr-lll_engine`` with ``PNR_CORES=2`` on the RTL of b214ef0, which sets the header's error bit for a dropped final group. Synthesis gave 875 cells, 271 of them registers and the three boxes among them, and its estimate missed the clock by 1 ps on the reset into the core. The floorplan is that of run 6, with 43.0 um east and 141.9 um south between the core and the small blocks. Global routing began 211,917 tracks over and ended 135 over, and detailed routing ended with no DRC violation and every net routed. Run 7 had the row of run 6, and in run 8 timing is repaired again on the extracted routes (``PNR_ROUTED_HOLD_MARGIN_lll_engine``), because both repairs before routing stopped at their limit of buffers (14,493 and 18,294):
+The engine was laid out again on the core of run 2 above and on the layouts of the Q store and the Givens rotation, by ``make pnr-lll_engine`` with ``PNR_CORES=2`` on the RTL of b214ef0, which sets the header's error bit for a dropped final group. Synthesis gave 875 cells, 271 of them registers and the three boxes among them, and its estimate missed the clock by 1 ps on the reset into the core. The floorplan is that of run 6, with 43.0 um east and 141.9 um south between the core and the small blocks. Global routing began 211,917 tracks over and ended 135 over, and detailed routing ended with no DRC violation and every net routed. Run 7 had the row of run 6, and in run 8 timing is repaired again on the extracted routes (``PNR_ROUTED_HOLD_MARGIN_lll_engine``), because both repairs before routing stopped at their limit of buffers (14,493 and 18,294):
 
 ===  =======  =====  ========  =======  ========  =======  ===  ======  =====  =====
 Run  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Routed  Proof  Flow
@@ -575,7 +570,7 @@ Run  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Routed  Proof  F
 
 Both routed netlists were proved equal to the RTL with the blocks compared at their pins. In run 7 hold failed at the core's inputs from the ports (``in_kind`` and ``group_tinv_row`` among them) at WC, where the core's model asks for 193 ps of hold, and at BC on outputs from the engine's own registers (``final_start``). The repair on the extracted routes met hold at both corners in 3 rounds. Setup at WC still fails in run 8, on paths from the engine's inputs into its blocks:
 
-* From ``in_kind`` through the decode of ``q_we`` to the Q store, 461 ps short. The virtual clock now launches it at 1,724 ps, 910 ps of late latency and the 30 % share, because its late latency takes in the tree inside the core that the core's model gives. From the port on the north edge to the Q store's pin in the south-east corner its buffer, the decode and eleven repeaters take 673 ps, while the Q store's model asks for 1,361 ps ahead of its clock and leaves 212 ps.
+* From ``in_kind`` through the decode of ``q_we`` to the Q store, 461 ps short. The virtual clock launches it at 1,724 ps, 910 ps of late latency and the 30 % share, because its late latency takes in the tree inside the core that the core's model gives. From the port on the north edge to the Q store's pin in the south-east corner its buffer, the decode and eleven repeaters take 673 ps, while the Q store's model asks for 1,361 ps ahead of its clock and leaves 212 ps.
 * From ``in_valid`` through the decode of ``first_beat`` to the core, 319 ps short. The core's model asks for 1,220 ps ahead of its clock at ``first_beat`` and leaves 153 ps, which the port's buffer and the two AND gates of the decode nearly take up without any wire.
 * From ``in_index`` to the Q store, 310 ps short.
 
@@ -599,7 +594,7 @@ The engine's own layout also gives these ports the 30 % shares, while the final 
 QR array
 ~~~~~~~~
 
-The internal units of the QR array were first laid out flat. Unit 0 passed at 6ea2442 only with the longer proof budget above, and unit 6 (``make pnr-qrd_unit6`` on the RTL of 7c83b6e) passed with a proof of 6,300 s on a machine loaded 25 to 40 deep. Most of a unit's proof goes to its six gain compensations, one of which alone took 512 s of CPU. Writing their constant products as sums of shifted copies made the proof of one gain compensation about three times faster, but not that of a routed unit, so the RTL keeps its products. Every internal unit now holds its gain compensations as blocks of two rows, gain_comp_addend (two instances) and gain_comp_plain (four), which list every parameter that the unit sets. Both were laid out at 90fe85d up to M5 and wrote their abstracts, with proofs of 579 s and 101 s. The boundary cell holds one of each and keeps them flat, because its flat proof takes minutes and its reset check stays.
+The internal units of the QR array were first laid out flat. Unit 0 passed at 6ea2442 only with the longer proof budget above, and unit 6 (``make pnr-qrd_unit6`` on the RTL of 7c83b6e) passed with a proof of 6,300 s on a machine loaded 25 to 40 deep. Most of a unit's proof goes to its six gain compensations, one of which alone took 512 s of CPU. Writing their constant products as sums of shifted copies made the proof of one gain compensation about three times faster, but not that of a routed unit, so the RTL keeps its products. Every internal unit holds its gain compensations as blocks of two rows, gain_comp_addend (two instances) and gain_comp_plain (four), which list every parameter that the unit sets. Both were laid out at 90fe85d up to M5 and wrote their abstracts, with proofs of 579 s and 101 s. The boundary cell holds one of each and keeps them flat, because its flat proof takes minutes and its reset check stays.
 
 All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time on two cores each. Each unit's six boxes were matched to the two rows, counted alike in the reference and in the synthesized and routed netlists, and compared at their pins, and the proofs took 34 to 43 s. The slack at the block pins was not negative at either corner, and its worst figures over the twelve units were 409 ps of setup and 44 ps of hold at WC and 19 ps of hold at BC, on paths into the blocks. The flow of a unit took 123 to 172 s up to M6, and writing its abstract about 1 to 2 minutes more. The abstract is a macro 110 um square with 3,238 pins on M4 and M5.
 
@@ -607,7 +602,7 @@ All twelve internal units passed ``make pnr-UNIT`` at 90fe85d, run two at a time
 
 The second attempt ran in the release pass (``make pnr`` at 56e61b3). The boundary cell was laid out at 20 % utilization, which gives its pins more edge, and every block of ``qrd`` was placed with a halo of 8 um. ``qrd`` was synthesized to 32,350 cells of its own, 8,309 of them registers, on a core of 522,933 um2, global routing converged with 116 tracks over and no edge short, and detailed routing finished with no DRC violation. The routed netlist was proved equal to its RTL with its 14 blocks compared at their pins. Setup at WC was 197 ps short on paths from ``rst_n`` to the row registers of the array input, which cross the die through a chain of repair buffers and 40 hold buffers in series, and 194 ps short on paths into the ``unit_x`` pins of the internal units. Hold at both corners and setup at BC were met. These were its best figures on the release RTL.
 
-The RTL of 75c63b5 registers ``rst_n`` once in every unit and in the boundary cell, and twice in the array logic (row side and output side). Each unit also registers the boundary's directions of the current cycle (``live_negate``, ``live_first`` and ``live_second``) as they arrive, and registers the x word of another unit before its row select. The blocks were laid out again two at a time on two cores each: gain_comp_addend and gain_comp_plain by ``make pnr-UNIT`` at e98c449, nr_recip by ``make pnr-nr_recip`` at ce5932a, and the boundary cell and the twelve internal units on the new RTL by ``make pnr-layout-UNIT`` at 8ca6be0. Every net was routed with no DRC violation, every proof was equal, and the boundary cell and the reciprocal left reset with their outputs known. All passed:
+The blocks below are laid out on the RTL of 75c63b5, which has the register stages of the array (see QR array). They were laid out two at a time on two cores each: gain_comp_addend and gain_comp_plain by ``make pnr-UNIT`` at e98c449, nr_recip by ``make pnr-nr_recip`` at ce5932a, and the boundary cell and the twelve internal units by ``make pnr-layout-UNIT`` at 8ca6be0. Every net was routed with no DRC violation, every proof was equal, and the boundary cell and the reciprocal left reset with their outputs known. All passed:
 
 ================  ======  ===========  ========  =======  ========  =======  =======
 Row               Cells   Utilization  WC setup  WC hold  BC setup  BC hold  Proof
@@ -630,9 +625,9 @@ qrd_unit10        18,143  43 %         307 ps    57 ps    1,477 ps  26 ps    12 
 qrd_unit11        16,909  42 %         368 ps    59 ps    1,472 ps  27 ps    12 s
 ================  ======  ===========  ========  =======  ========  =======  =======
 
-The flow of a row took 35 to 89 s. The worst slack at the block pins over the twelve units was 767 ps of setup and 132 ps of hold at WC and 57 ps of hold at BC. A unit's abstract is now 104 to 106 um square, with 3,139 inputs, of which only 890 to 2,585 have a timing arc in its WC model. Unit 0, for example, reads 448 of the 1,400 bits of ``row_x``, 112 of the 672 bits of ``unit_x`` and 60 of the 596 bits of ``token_pipe``. The others stay pins, and the parent routes and buffers them all.
+The flow of a row took 35 to 89 s. The worst slack at the block pins over the twelve units was 767 ps of setup and 132 ps of hold at WC and 57 ps of hold at BC. A unit's abstract is 104 to 106 um square, with 3,139 inputs, of which only 890 to 2,585 have a timing arc in its WC model. Unit 0, for example, reads 448 of the 1,400 bits of ``row_x``, 112 of the 672 bits of ``unit_x`` and 60 of the 596 bits of ``token_pipe``. The others stay pins, and the parent routes and buffers them all.
 
-``qrd`` now places its blocks by ``syn/pnr/qrd_blocks.tcl`` on a grid of four by four slots the size of a unit, with equal channels between the slots and at the core edge. Unit 0 feeds ten units and the boundary cell, and the directions, row words and tokens reach every unit, so unit 0 and the boundary cell take two of the four middle slots. The own logic has the other two, with the reciprocal in the middle of the slot above the boundary cell. The other eleven units take the ring in an order that keeps every unit within three slots of the units that feed it. Both attempts on the new RTL were synthesized with the 14 boxes matched to their rows, to 29,276 cells of the own logic, of which 7,935 are registers:
+``qrd`` places its blocks by ``syn/pnr/qrd_blocks.tcl`` on a grid of four by four slots the size of a unit, with equal channels between the slots and at the core edge. Unit 0 feeds ten units and the boundary cell, and the directions, row words and tokens reach every unit, so unit 0 and the boundary cell take two of the four middle slots. The own logic has the other two, with the reciprocal in the middle of the slot above the boundary cell. The other eleven units take the ring in an order that keeps every unit within three slots of the units that feed it. Both attempts on the RTL of 75c63b5 were synthesized with the 14 boxes matched to their rows, to 29,276 cells of the own logic, of which 7,935 are registers:
 
 =========================  ============================  ============================
 Attempt                    ``make pnr-qrd`` at 8ca6be0   ``make pnr-qrd`` at 5e78a75
@@ -647,9 +642,9 @@ after the repair           148 % at (483.4, 329.5) um    149 % at (310.1, 632.7)
 flow                       550 s                         516 s
 =========================  ============================  ============================
 
-In both attempts global routing converged with every edge within its tracks, and the repair that follows it then buffered about 82,000 and 87,000 nets. It counted some 65,000 nets into or over the blocks whose edges were too slow for their pins. The incremental routing that followed stopped on the router's congestion limit, so ``qrd`` has no routed figures on the new RTL. In the first attempt the router named the channel between units 10 and 7, where the output buffer sat and the 512 nets of ``prep.data`` left for the east edge (3,419 nets over 3,941 tracks). The second attempt left that slot free, and its crowding moved to the north edge by units 4 and 3.
+In both attempts global routing converged with every edge within its tracks, and the repair that follows it then buffered about 82,000 and 87,000 nets. It counted some 65,000 nets into or over the blocks whose edges were too slow for their pins. The incremental routing that followed stopped on the router's congestion limit, so neither attempt has routed figures. In the first attempt the router named the channel between units 10 and 7, where the output buffer sat and the 512 nets of ``prep.data`` left for the east edge (3,419 nets over 3,941 tracks). The second attempt left that slot free, and its crowding moved to the north edge by units 4 and 3.
 
-Timing no longer limits the array. The layout of the second attempt after clock tree synthesis, timed by hand with placement parasitics (not by a make target), met setup by 126 ps and hold by 74 ps at WC, and setup by 613 ps and hold by 0.7 ps at BC. Its worst setup paths run from ``mat.valid`` to ``out_hdr`` and the row registers, and no reset or ``unit_x`` path is among them. The clock tree reaches the registers about 620 ps late at WC, while the ports have a minimum delay of 20 ps, so each input path was padded with hold buffers in series.
+Timing did not limit these attempts. The layout of the second attempt after clock tree synthesis, timed by hand with placement parasitics (not by a make target), met setup by 126 ps and hold by 74 ps at WC, and setup by 613 ps and hold by 0.7 ps at BC. Its worst setup paths run from ``mat.valid`` to ``out_hdr`` and the row registers, and no reset or ``unit_x`` path is among them. The clock tree reaches the registers about 620 ps late at WC, while the ports have a minimum delay of 20 ps, so each input path was padded with hold buffers in series.
 
 Routing ``qrd`` needs fewer wires into the units or more room for them. The RTL can connect to each unit only the row words, x words and token taps that its schedule reads and tie the others in ``tgl_qrd``, which removes about half of the units' wired inputs. On the layout side, the die of 714 um at 30 % is the only one on which ``qrd`` has routed, and the repair after global routing adds the buffers that overflow it.
 
@@ -686,21 +681,21 @@ synthesis, flow, proof          16 s, 352 s, 7 s
 
 Its 14 blocks are the layouts listed above, made on the RTL of 75c63b5, whose units and boundary are those of aa7070e.
 
-The RTL of 75c63b5 takes the register stages (see QR array). ``rst_n`` now drives one register in each block and two in the array logic, and no path from ``rst_n`` reaches a row register in one cycle. The ``unit_x`` pins of an internal unit and of the boundary feed only the unit select in front of a register, and the row words feed only the row select in front of one. The boundary's ``live_negate``, ``live_first`` and ``live_second`` replace ``lag_negate``, ``lag_first`` and ``lag_second``. They leave the boundary through at most one adder of its engines, where the lag words left from registers, and end in the lag registers of each internal unit. The rounding of the last diagonal now lies on the path from the boundary's ``out_value`` into the reciprocal block, ahead of its normalization, and column 0 of the row registers still feeds the boundary's head stage. Each internal unit gains two x registers of 56 bits and 35 lag registers, the boundary gains one x register of 56 bits and loses its 35 lag registers, and the array logic loses the row register that held a taken row for a cycle.
+On the RTL of 75c63b5 no path from ``rst_n`` reaches a row register in one cycle, and the ``unit_x`` pins and row words of a unit feed only a select in front of a register (see QR array).
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~
 
 STATUS[6:4] is computed in the register unit from the wait and seq outputs of the three ingress sides and the held state of m_llr. These leave ingress and egress from registers and so show the cycle before. The register unit keeps the oldest job's seq and rescore count one cycle late as well, and forms the code without a register in front of the read data register, so a read returns the code of the cycle before its AR handshake (STATUS in ``doc/interface.rst``). Every path into the code starts at a flop of ingress, egress or the register unit.
 
-Other paths still cross ingress or egress without a flop on their way into the register unit:
+Other paths cross ingress or egress without a flop on their way into the register unit:
 
 * the ``advance`` of every job table client, which channel ingress and egress form from the s_ch and m_llr handshakes, and RE ingress from the table's valid and the room of the iterative pass
 * the ``re_out`` and ``job_done`` events of egress, from the m_llr handshake
 
 Only the synthesis of the whole design times them whole, by its own wire estimate, and no single layout holds them. Each unit's layout times its part against port shares that assume an input at 30 % of the period, while an ``advance`` or event can leave its unit as late as 70 %, so the unit budgets do not add up to a check of the whole path. Their ``rst_n`` term comes from the unit's reset register. The port reset does not reach them, because the handshake gates of ``tgl_top`` drive only output ports (see Reset). ``tgl_top`` holds only the reset registers, those gates and the AND of the datapath reset, so it has no row.
 
-The layouts of ingress, egress and the register unit passed on this RTL at 14c1620 (``make pnr-ingress``, ``make pnr-egress`` and ``make pnr-regs``, with the four ingress sides by their own rows). None of the worst paths that the layout check reports runs through the new registers. The worst setup path of ``tgl_ingress`` at WC (166 ps) runs from ``rst_n`` to ``job_ch.advance`` without a flop, and that of egress (311 ps) from ``ctl.drain_req`` to ``rescored.ready``. A timing query run by hand on the same routed designs, and not by a make target, gave these worst slacks on the new paths:
+The layouts of ingress, egress and the register unit passed on this RTL at 14c1620 (``make pnr-ingress``, ``make pnr-egress`` and ``make pnr-regs``, with the four ingress sides by their own rows). None of the worst paths that the layout check reports runs through the registers of the wait and seq outputs. The worst setup path of ``tgl_ingress`` at WC (166 ps) runs from ``rst_n`` to ``job_ch.advance`` without a flop, and that of egress (311 ps) from ``ctl.drain_req`` to ``rescored.ready``. A timing query run by hand on the same routed designs, and not by a make target, gave these worst slacks on the paths into the wait code:
 
 =========================================  ========  =======  ========  =======
 Path                                       WC setup  WC hold  BC setup  BC hold

@@ -160,7 +160,9 @@ re_late_last                           late TLAST on s_re, then a clean job
 re_late_last_wide                      late TLAST on s_re with two-beat REs, the error on the job's last beat only
 ch_early_last, ch_late_last            early and late TLAST on s_ch, then a clean job
 invalid_descriptor                     rejected pushes between valid jobs
-hard_reset                             rst_n alone in mid-traffic, accesses in the first cycle after it
+hard_reset                             rst_n alone in mid-traffic, with a register write and an ID read
+                                       offered in the first cycle with rst_n high and required to be taken
+                                       in the second
 soft_reset                             soft reset alone in mid-traffic, accesses after the restart
 soft_reset_hold                        soft reset while a beat is held on m_llr, the closing beat
 flush_restart                          a stale input beat during the soft reset does not shift the next job
@@ -341,7 +343,7 @@ Each top-level test runs on every shipped build it applies to, under the name ``
 
 Measurements print ``FIGURE`` lines into the test logs. The README quotes them with the test that measured them.
 
-A test named in ``KNOWN_FAILING`` (the Makefile) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds ``unit_lll_strict``. ``top_full_ctx_readback_race`` was on it until the register unit held the fetch address from the AR handshake, because a ``CTX_ADDR`` write landing during a fetch changed the store's request before its ack.
+A test named in ``KNOWN_FAILING`` (the Makefile) that fails leaves ``NAME.known`` instead of ``NAME.fail``, so the test command reports it without failing. Each such test is a known issue of the README, and the test command says when one passes again. It holds ``unit_lll_strict``.
 
 Resets in a case
 ----------------
@@ -363,8 +365,8 @@ Field                   Level  Meaning
                                from the second cycle of the reset before it, and both accesses must
                                be taken in the second cycle with rst_n high
 ``first_reset_cycles``  case   rst_n is low from time zero for exactly this many edges (2 or more),
-                               and the first host command goes out in the first cycle after them and
-                               must be taken in the second, as after every rst_n of a case. With
+                               and the first host command goes out in the first cycle with rst_n high
+                               and must be taken in the second, as after every rst_n of a case. With
                                ``early_streams`` on the first phase, its beats are presented from
                                time zero
 ``push_first``          phase  the first push of an early phase writes only the job registers that
@@ -400,7 +402,7 @@ model)
 
 M37 is seen only by the context store's checker, which finds a tree level loaded without a trigger in the phases after 2 of the 97 resets, and no m_llr beat differs. This agrees with its equivalence proof, which compares outputs. M48, M14 and M39 are also seen by checkers of the RTL. M08 passed ``soft_reset``, ``bank_reuse_short`` and ``hard_reset_short`` as well.
 
-The checks of ``reset_first_cycle`` and ``status_edges`` were run on the full build against faults planted in a copy of the repository outside it, at 21c0ffa for the RTL with the testbench of this change:
+The checks of ``reset_first_cycle`` and ``status_edges`` were run on the full build against faults planted in a copy of the repository outside it, with the RTL of 21c0ffa and the testbench of 2d964e2:
 
 ==================================================  ==================================================
 Fault                                               Result
@@ -419,7 +421,7 @@ the same, held 600 cycles                           fails, 8 contexts above 1,02
 
 A reset of the QR array that outlasts rst_n by 4 or 40 cycles is therefore invisible at the ports in this test, because the first matrix waits for the array, and only a hold long enough to push a context past 1,024 cycles shows. The faults were one-line changes of ``qrd_rst_n`` in ``tgl_top.sv`` and of ``evt.llr_held`` in ``tgl_egress.sv``.
 
-``status_edges`` reads the wait code of the cycle before each read's AR handshake (``STATUS_WAIT_DELAY`` in ``dv/tb/tb_pkg.sv``), as a register loaded in every cycle would return it by the rule for a read and a write in one cycle (interface note, Concurrent requests). The interface note now gives that delay. The RTL at 21c0ffa returned that cycle's code in every read of the four waits but one: in the cycle after s_re took the last beat of an RE, with ``s_re_tready`` high and no beat presented, the code read 0 where the note's rule for a job with input to take gives 2 (s_re), while the assembled RE waited for its admission slot. RE ingress now reports the s_re wait in that cycle when the RE being bound belongs to the same job, and ``status_edges`` passes on all three builds (``make run-top_BUILD_status_edges`` at cc2e12a). A stream with no beat presented and its ready low may read either its code or 0 in the test, because the block then takes no beat.
+``status_edges`` expects the wait code of the cycle before each read's AR handshake (``STATUS_WAIT_DELAY`` in ``dv/tb/tb_pkg.sv``), as a register loaded in every cycle would return it by the rule for a read and a write in one cycle (interface note, Concurrent requests), and the interface note gives that delay. In the cycle after s_re takes the last beat of an RE, with ``s_re_tready`` high and no beat presented, RE ingress reports the s_re wait (2) while the assembled RE waits for its admission slot, when the RE being bound belongs to the same job. The RTL of 21c0ffa read 0 in that cycle, which gives the two failures of the s_re wait in the table above. ``status_edges`` passes on all three builds (``make run-top_BUILD_status_edges`` at cc2e12a). A stream with no beat presented and its ready low may read either its code or 0 in the test, because the block then takes no beat.
 
 Measured figures
 ----------------
@@ -560,11 +562,11 @@ Context readback                         all           ctx_readback, ctx_readbac
                                                        ctx_readback_race
 =======================================  ============  ===============================================================
 
-``status_waits`` failed on every build at commits ae9e8fd and 9a8bdc2. When the oldest job had taken all its input and its first beat was held on m_llr, STATUS showed the wait of the younger job behind it (1, s_ch) where the interface note gives 5 (m_llr). The register file now compares the seq that each input side reports on with the oldest job of the table, and the test passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``).
+``status_waits`` passes on all three builds at e120b6b (``make run-top_BUILD_status_waits``). The register file compares the seq that each input side reports on with the oldest job of the table. The test failed on every build at ae9e8fd and 9a8bdc2, whose STATUS showed the wait of the younger job behind the oldest (1, s_ch) where the interface note gives 5 (m_llr), once the oldest job had taken all its input and its first beat was held on m_llr.
 
-``iter_status_apr_stalled`` and ``iter_status_apr_drop`` failed on the full and nolr builds on the RTL of 9e1ff3d. With m_llr held and an a priori beat presented that the block did not take, STATUS read 0 where the test expects 5, and while the a priori side dropped the beats after a late TLAST, the next rescore job read 0 where the interface note gives 3 (s_apr). The register unit now reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet, and both tests pass on both builds (``make test`` at 696b335). ``iter_status_apr_held`` passes as well. With the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
+``iter_status_apr_stalled``, ``iter_status_apr_drop`` and ``iter_status_apr_held`` pass on the full and nolr builds (``make test`` at 696b335). The register unit reports a held m_llr whenever the channel side has passed the oldest job and no input side waits, and the a priori side reports a wait on s_apr while it drops the tail of a late packet. With the decoder holding back the rest of the a priori LLRs and m_llr held, STATUS reads 3. The first two tests failed on both builds on the RTL of 9e1ff3d, which read 0 with m_llr held and an a priori beat presented and not taken, where the test expects 5, and 0 for the next rescore job while the a priori side dropped the beats after a late TLAST, where the interface note gives 3 (s_apr). In a copy of the testbench top that changes the wait code a STATUS read returns, every check of ``iter_status_apr_held`` and the second check of ``iter_status_apr_drop`` failed on a planted fault (3 read as 0).
 
-``iter_status_held_apr_waiting`` passes on the full and nolr builds at seed 1 (``make run-top_BUILD_iter_status_held_apr_waiting``). The sink holds m_llr from the start of each phase, and the decoder model sends nothing until the store job has left m_llr, so ``s_apr_tready`` rises with ``s_apr_tvalid`` low once the rescore job is handed to the a priori side. That happens only after its store job has written its last entry, so the oldest job has taken all its input by then. Every read in that state gave 5, and once the jobs ahead of the rescore job had left, every read gave 3. The test was run on copies of the testbench top outside the repository that change the wait code a STATUS read returns while ``s_apr_tready`` is high and ``s_apr_tvalid`` low. With 5 read as 3 (the a priori side preferred over the held m_llr) both builds failed on every read of the first phase's held step, and with 3 read as 5 the full build failed on every read after m_llr was released. ``iter_status_held`` also failed on the first fault, but not at its held step. Its poll read 5 at cycle 3,922, when the ports no longer showed the a priori side waiting, and the test then stopped at its wait for 3. The holds are now checked at every edge of each read, and ``iter_status_apr_held``, ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` pass with that check on both builds.
+``iter_status_held_apr_waiting`` passes on the full and nolr builds at seed 1 (``make run-top_BUILD_iter_status_held_apr_waiting``). The sink holds m_llr from the start of each phase, and the decoder model sends nothing until the store job has left m_llr, so ``s_apr_tready`` rises with ``s_apr_tvalid`` low once the rescore job is handed to the a priori side. That happens only after its store job has written its last entry, so the oldest job has taken all its input by then. Every read in that state gave 5, and once the jobs ahead of the rescore job had left, every read gave 3. The test was run on copies of the testbench top outside the repository that change the wait code a STATUS read returns while ``s_apr_tready`` is high and ``s_apr_tvalid`` low. With 5 read as 3 (the a priori side preferred over the held m_llr) both builds failed on every read of the first phase's held step, and with 3 read as 5 the full build failed on every read after m_llr was released. ``iter_status_held`` also failed on the first fault, but not at its held step. Its poll read 5 at cycle 3,922, when the ports no longer showed the a priori side waiting, and the test then stopped at its wait for 3. The holds are checked at every edge of each read, and ``iter_status_apr_held``, ``iter_status_apr_stalled`` and ``iter_status_apr_drop`` pass with that check on both builds.
 
 ``counters_framing`` passes on all three builds at 5c001bb (``make run-top_BUILD_counters_framing``). CNT_RE_IN counts the erasures of an early s_re TLAST as the interface note states, a lone first beat included, and none of the beats that a late TLAST drops. On the full and nolr builds it also counts no RE of a rescore job whose s_apr packet ended early. In a copy of the case's host script that expects CNT_RE_IN without the erasures, the full build failed on the first read of the counter.
 
@@ -651,7 +653,7 @@ order               last m_llr beat of a second job whose layer count differs   
 
 The ingress_order_iter proof reaches the same steps as ingress_order. The cover depths are 40 for the ingress proofs and 44 for the order proof. The base cases of the prove tasks are only 6 and 3 cycles deep, so each of the three also has a ``bmc`` task to the cover depth, which ``make formal-mutants`` runs to get the planted fault's counterexample. The cover and bmc tasks leave the invariants out (``INDUCTION = 0``), which only shortens their runs.
 
-The six proofs that read the ingress harness or ``tgl_ingress_links`` were run again at 495f8ca with ``make formal-NAME``, at most two side by side on a loaded machine, and ``make formal-mutants`` ran at the same commit. Every task passed and every cover was reached at the steps above:
+The six proofs that read the ingress harness or ``tgl_ingress_links`` were run at 495f8ca with ``make formal-NAME``, at most two side by side on a loaded machine, and ``make formal-mutants`` ran at the same commit. Every task passed and every cover was reached at the steps above:
 
 ==================  =======================  ======
 Proof               Result                   Time
@@ -666,7 +668,7 @@ ingress_re_iter     prove PASS, cover PASS   94 s
 
 ``make formal-mutants`` failed each of the nine proofs on its planted fault (11 of 11 faults, 987 s). Its bmc tasks leave ``tgl_ingress_links`` out, so no planted fault reaches the shared walk. In copies of the two harnesses with the walk's checks switched off, the induction steps of ingress_order and order fail, so both proofs rest on the walk.
 
-The two proofs that read egress, egress and order, were run again at e120b6b, after egress began to report a held beat on m_llr to the register file. Both passed their prove and cover tasks (``make formal-egress`` in 390 s and ``make formal-order`` in 523 s, one at a time beside simulations on a loaded machine). The other proofs read none of the files changed there.
+The two proofs that read egress, egress and order, passed their prove and cover tasks at e120b6b, whose egress reports a held beat on m_llr to the register file (``make formal-egress`` in 390 s and ``make formal-order`` in 523 s, one at a time beside simulations on a loaded machine). The other proofs read none of the files that e120b6b changed.
 
 Mutants
 -------
@@ -719,9 +721,9 @@ The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RT
 
 * M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The loop's arithmetic results are cut to shared free inputs, and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves the outputs equal. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. The proof is unbounded.
 * M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
-* M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is now killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
-* M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. ``make mutant-proofs MUTANTS=M40`` passed in 296 s at dc31684 on a shared machine. Since 75c63b5 the harness follows the reset registers of the array, starts its checks two cycles after the first reset and observes the lag registers that moved into the units, and the proof passed in 149 s at d4919c3 and in 159 s at 14c1788, where each unit is wired only to the words its schedule reads. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0. Until dc31684 the proof of M40 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
-* M10 gives ``pend_ready`` of RE ingress a reset value of 1. A miter of ``tgl_ingress_re`` with the FIFO depth of ``tgl_ingress`` compares every port and every register that both copies hold, and ``pend_ready`` only while ``pend_valid`` is set, because ``trigger_go`` reads it only then. k-induction of depth 2 (smtbmc with bitwuzla) proves it for ``ITER_EN`` 1 and 0 from any common state, with both resets and every data input free in every cycle, so no reset length is assumed and nothing is cut. The cover task reaches a cycle after a reset in which the copies' ``pend_ready`` differ and a later trigger in both. ``make mutant-proofs MUTANTS=M10`` passed in 27 s at d627302. On scratch copies the proof fails in its base case on the fault of M09 and on ``pend_ready`` held at 1 outside reset as well. M10 had been waived from 1fea3be to a7cec1f on an argument with no proof, and ``waivers.tsv`` now holds no row.
+* M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
+* M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. The harness follows the reset registers of the array, starts its checks two cycles after the first reset and observes the lag registers of the internal units. ``make mutant-proofs MUTANTS=M40`` passed in 159 s at 14c1788, where each unit is wired only to the words its schedule reads. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0.
+* M10 gives ``pend_ready`` of RE ingress a reset value of 1. A miter of ``tgl_ingress_re`` with the FIFO depth of ``tgl_ingress`` compares every port and every register that both copies hold, and ``pend_ready`` only while ``pend_valid`` is set, because ``trigger_go`` reads it only then. k-induction of depth 2 (smtbmc with bitwuzla) proves it for ``ITER_EN`` 1 and 0 from any common state, with both resets and every data input free in every cycle, so no reset length is assumed and nothing is cut. The cover task reaches a cycle after a reset in which the copies' ``pend_ready`` differ and a later trigger in both. ``make mutant-proofs MUTANTS=M10`` passed in 27 s at d627302. On scratch copies the proof fails in its base case on the fault of M09 and on ``pend_ready`` held at 1 outside reset as well. ``waivers.tsv`` holds no row.
 
 We also ran eqy on the RTL of 8672fb4 with the product RTL as gold and the mutated copy as gate, both read with read_slang and matched by name. On M32 the sat strategy (depth 5) proved all 24 partitions of ``tgl_invsqrt`` in 23 s, and the sby strategy alone (k-induction of depth 4, smtbmc with bitwuzla) proved them in 24 s. The mutant flow runs no eqy configuration, so ``M32.ys``, which proves the two copies equal from any common state, stays the row's proof, and the eqy runs are recorded here only. On scratch copies sby fails a valid pipe reset to ones, and neither strategy passes a pipe one stage short. On M10 (``ITER_EN`` 1, sat at depth 5, then sby at depth 2) eqy cut RE ingress into 10,676 partitions and reached the 15-minute limit with 2,668 proved and none failed. Matching by name makes ``pend_ready`` a compared point, and sby, run on that partition of the eqy run, fails it at step 1 of the base case, because the fault changes the register and is hidden only at the ports. sat had passed the same partition by induction, so the sat strategy is kept out of every proof. On M31 (sby at depth 4) eqy cut the loop into 9,060 partitions and reached a 10-minute limit with 1,010 proved, none failed, and the partitions of ``s3_valid`` not yet run. No row but M32 was proved, so the SymbiYosys miters of M10 and M31 stand, which let the faulty register differ where nothing reads it. M37 and M40 were not run with eqy. The equivalence checker's attempt on M10 and M32 is noted in ``tools/README.rst``.
 
@@ -740,7 +742,7 @@ b1b6418  M48 and M49     the iterative pass
 98683eb  M50 to M65      every candidate line of the STATUS wait code at 9e1ff3d
 =======  ==============  ==============================================================================
 
-Four faults were rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed before the change (results committed at 5f018f7) and after it (86bec5d).
+Four faults were rewritten. When the rescoring fold of ef982cd turned the stage-1 valid of ``tgl_iter_rescore.sv`` into a wire, M48 moved from the reset of ``s1_valid`` to the reset of ``s1_first``, the first-cycle flag that replaced it, with the same operator (zero-to-one). M48 was killed on the old statement (results committed at 5f018f7) and on the new one (86bec5d).
 
 When the wait and seq outputs of ingress and egress were given registers in 6172469, ``oldest_leaves`` and ``oldest_rescore`` of ``tgl_regs.sv`` became registers one cycle late, and ``llr_held`` of ``tgl_egress.sv`` a register. M50, M51 and M63 moved from the three assignments to the register updates that replaced them, each with its operator on the same expression. All sixteen rows M50 to M65 were killed at 6172469 (``make mutants MUTANTS="M50 ... M65" MUTANT_JOBS=2``, 288 s on a shared machine), M50 by ``unit_regs``, M51 by ``iter_status_held`` and M63 by ``status_waits``.
 
@@ -748,11 +750,13 @@ When the QR array's row register was dropped in 75c63b5, so that a row goes stra
 
 The old and new texts of every other row are those of its draw.
 
-Five rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run since. M37 gained ``top_full_hard_reset_sweep`` and M08 the two ``hard_reset_sweep_dense`` tests of the builds with reduction when those tests were written.
+Five rows changed their tests after their draw. M15 and M19 gained ``top_throughput_full`` and ``top_status_wait`` in 1fea3be and were killed by them. M45 survived ``top_iter_store_rescore`` and took in its place at b1b6418 ``top_iter_wide_penalty``, the case of large metric differences added in 427570a, which has killed it in every committed run from b1b6418 on. M37 gained ``top_full_hard_reset_sweep`` and M08 the two ``hard_reset_sweep_dense`` tests of the builds with reduction when those tests were written.
 
-The waivers of M08 and M10 in ``waivers.tsv`` at 1fea3be are not the reasons that the run wrote into ``results.tsv`` in the same commit, so both were reworded between the run and the commit. The run's reason for M10 said that the waiver rested on the tests alone and should be revisited with a sequential proof, and the committed one argues that the fault cannot reach an output. M10's reason has not changed since, and M08's was dropped in 761f3c2, after its row had left the table.
+The waivers of M08 and M10 in ``waivers.tsv`` at 1fea3be are not the reasons that the run wrote into ``results.tsv`` in the same commit, so both were reworded between the run and the commit. The run's reason for M10 said that the waiver rested on the tests alone and should be revisited with a sequential proof, and the committed one argues that the fault cannot reach an output. M10 stayed waived on that argument, with no proof, up to a7cec1f, and its unbounded proof (Proofs) took the waiver's place. M08's reason was dropped in 761f3c2, after its row had left the table.
 
-Every other change of a row is a move of its line with its texts unchanged. The moves came from the re-anchor mode of ``draw.py`` (cbf2bd6, removed in 6111f02), from the RTL commits that moved the lines, and from ``make reanchor`` since 6111f02.
+The proof of M40 up to dc31684 was a bmc to 36 cycles from reset whose bound was argued, and the results files committed from 5f018f7 to a7cec1f list the row as equivalent on that bounded run.
+
+Every other change of a row is a move of its line with its texts unchanged. The moves came from the re-anchor mode of ``draw.py`` (cbf2bd6, removed in 6111f02), from the RTL commits that moved the lines, and from ``make reanchor`` from 6111f02 on.
 
 These rows left the table for ``dv/mutants/retired.tsv``:
 
@@ -785,7 +789,7 @@ Seven of these rows are back in the table with their ids, each with its operator
 Row    Line now                            Fault now
 =====  ==================================  ==========================================================================
 M08    ``tgl_ctx_sched.sv`` 220            the same text, on the reset of the LLR load (``llr_loading``, ``llr_beat``),
-                                           from which ``llr_read`` now comes. dp_reset is low while rst_n is low, so
+                                           from which ``llr_read`` comes. dp_reset is low while rst_n is low, so
                                            the fault also leaves a load running through a hard reset
 M43    ``tgl_fifo.sv`` 42                  the read pointer advances by 0, on the common FIFO that has held the entry
                                            queue since 83516ac. The line serves every FIFO instance of the design
@@ -798,7 +802,7 @@ M57    ``tgl_regs.sv`` 371                 ``||`` for the first ``&&``, on the l
 M64    ``tgl_ingress_apr.sv`` 200          ``s_apr_tvalid`` for ``!s_apr_tvalid``, on the rewritten ``waiting``
 =====  ==================================  ==========================================================================
 
-M08 survived the existing reset tests and both new ones of the first sweep, because its fault shows only when a hard reset of the minimum length starts within a few cycles after the scheduler begins a five-beat LLR load of a build with reduction. ``hard_reset_sweep_dense`` was written for that window and kills it. M43 is killed by ``top_iter_store_rescore``. M15, M19, M27 and M28 stay retired: the preparation advance of M15 is now two statements, the seq compare of M19 is gone, the rounding of M27 became a case of the QR unit's real entries, and M47 holds the fault of M28 on its new statement.
+M08 passes the reset tests named in Resets in a case, because its fault shows only when a hard reset of the minimum length starts within a few cycles after the scheduler begins a five-beat LLR load of a build with reduction. ``hard_reset_sweep_dense`` was written for that window and kills it. M43 is killed by ``top_iter_store_rescore``. M15, M19, M27 and M28 stay retired: the preparation advance of M15 is two statements, the seq compare of M19 is gone, the rounding of M27 is a case of the QR unit's real entries, and M47 holds the fault of M28 on its new statement.
 
 The wait code of STATUS was added after the random draws, so its rows M50 to M65 are not sampled. At 9e1ff3d they took every line of that logic on which an operator of the fixed list applies, and ``draw.py`` picked the operator of each line with the table's seed, as in a random draw. The lines are those of the wait status block of ``tgl_regs.sv`` (the oldest job's seq and rescore count, the open tests of the three sides and the choice of the code), the count of ended rescore jobs in ``tgl_ingress.sv``, the ``waiting`` and ``job_end`` outputs of ``tgl_ingress_apr.sv`` and ``llr_held`` in ``tgl_egress.sv``. The rows were drawn with::
 
@@ -817,7 +821,7 @@ A mutant row names its file, line and old text, and the coverage lists name file
 
 The base defaults to ``HEAD``, which is right when the working tree holds only the formatter's changes, for example after a committed merge. The step finds every statement by its code without comments and whitespace, so a re-wrapped statement is followed to its new line. A mutant row is re-anchored to the line that holds its edit, with old and new texts in the new spacing. A text that occurs several times in a file keeps its rank among the occurrences it had at the base, and a reference that did not hold at the base is placed only where its text is unique.
 
-Any reference that cannot be placed stops the step before it writes a file, for example a mutant row whose text is gone from every RTL file, an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. The step never retires a row. A row whose line was rewritten is placed by hand on the line that now does its job, with its id kept, and the rewrite is added to the history of the table (Mutants). ``make anchors-check`` runs the same search and fails if any anchor would move or cannot be placed.
+Any reference that cannot be placed stops the step before it writes a file, for example a mutant row whose text is gone from every RTL file, an ambiguous row, a row whose text moved to another file, or an exclusion whose code is gone. The step never retires a row. A row whose line was rewritten is placed by hand on the line that does its job after the rewrite, with its id kept, and the rewrite is added to the history of the table (Mutants). ``make anchors-check`` runs the same search and fails if any anchor would move or cannot be placed.
 
 Coverage
 --------
@@ -849,7 +853,7 @@ Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
-* ``hard_reset_sweep`` and ``hard_reset_sweep_dense`` reset at every cycle only over the 80 cycles before and the 64 cycles after the first m_llr beat of a phase, and 23 cycles apart before that. Their phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need. The dense window was placed after the fault of mutant row M08 had passed ``hard_reset_sweep``, and it kills M08 at 4 of its 80 cuts (712, 718, 723 and 732 cycles after the first s_ch beat), so a change of the preparation timing can move the LLR load out of the window.
+* ``hard_reset_sweep`` and ``hard_reset_sweep_dense`` reset at every cycle only over the 80 cycles before and the 64 cycles after the first m_llr beat of a phase, and 23 cycles apart before that. Their phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need. The dense window is placed where the fault of mutant row M08 shows, which ``hard_reset_sweep`` misses, and it kills M08 at 4 of its 80 cuts (712, 718, 723 and 732 cycles after the first s_ch beat), so a change of the preparation timing can move the LLR load out of the window.
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
