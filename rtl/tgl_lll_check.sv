@@ -166,11 +166,23 @@ module tgl_lll_check
       else if (final_done[engine]) in_final <= 1'b0;
     end
 
-    assert property (@(posedge clk) disable iff (reset)
-        (final_start[engine] || in_final && !final_done[engine]) && !group_we[engine] |=> $stable(
-        engine_r
-    ))
-    else $error("engine %0d R changed in its final size reduction without a group write", engine);
+    // Checked from flops rather than as a concurrent property, whose form the coverage simulator failed
+    // on every context of engine 1 while the simulator passed it.
+    rmat_t engine_r_held;
+    logic  hold_due;
+
+    always_ff @(posedge clk) begin
+      engine_r_held <= engine_r;
+      if (reset) hold_due <= 1'b0;
+      else
+        hold_due <= (final_start[engine] || in_final && !final_done[engine]) && !group_we[engine];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!reset && hold_due && engine_r != engine_r_held) begin
+        $error("engine %0d R changed in its final size reduction without a group write", engine);
+      end
+    end
 
     assert property (@(posedge clk) disable iff (reset) group_we[engine] |=> rows_fit(
         final_r[engine], int'($past(group_j)), int'($past(group_j)), int'(engine_n[engine])
