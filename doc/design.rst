@@ -406,26 +406,26 @@ Final size reduction
 
 The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract below, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the larger need of two runs of ``make lll-final-budgets``, at 6da3448 without the register and on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL). The figures are in ps:
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the largest need of three runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), and at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine. The timed pins are those of b214ef0, and the figures are in ps:
 
-==============  ======  ==============  ========  ========  ===================
-Group           Kind    Timed pins      6da3448   b093cc1   constraints.sdc
-==============  ======  ==============  ========  ========  ===================
-start           input   2 of 2          105       105       105
-n               input   8 of 10         330       250       330
-r               input   8,192 of 8,192  245       240       245
-t               input   4,096 of 4,096  190       190       190
-tinv            input   4,096 of 4,096  190       190       190
-recip           input   768 of 768      145       145       145
-done            output  2 of 2          445       445       445
-overflow        output  2 of 2          250       240       250
-degenerate      output  2 of 2          250       240       250
-group_we        output  2 of 2          1,020     1,115     1,115
-group_j         output  4 of 4          1,365     1,200     1,365
-group_r         output  1,936 of 4,096  325       345       345
-group_t         output  1,920 of 2,048  280       340       340
-group_tinv_row  output  128 of 128      325       340       340
-==============  ======  ==============  ========  ========  ===================
+==============  ======  ==============  ========  ========  ========  ===================
+Group           Kind    Timed pins      6da3448   b093cc1   b214ef0   constraints.sdc
+==============  ======  ==============  ========  ========  ========  ===================
+start           input   2 of 2          105       105       105       105
+n               input   8 of 10         330       250       250       330
+r               input   8,192 of 8,192  245       240       245       245
+t               input   4,096 of 4,096  190       190       190       190
+tinv            input   4,096 of 4,096  190       190       185       190
+recip           input   768 of 768      145       145       145       145
+done            output  2 of 2          445       445       480       480
+overflow        output  2 of 2          250       240       250       250
+degenerate      output  2 of 2          250       240       240       250
+group_we        output  2 of 2          1,020     1,115     945       1,115
+group_j         output  4 of 4          1,365     1,200     1,120     1,365
+group_r         output  1,920 of 4,096  325       345       350       350
+group_t         output  1,920 of 2,048  280       340       355       355
+group_tinv_row  output  128 of 128      325       340       355       355
+==============  ======  ==============  ========  ========  ========  ===================
 
 group_j needs the most, because its row and column compares select every word of the write-back multiplexers. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
