@@ -404,7 +404,7 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract below, which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract (below), which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
 Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the largest need of three runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), and at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine. The timed pins are those of b214ef0, and the figures are in ps:
 
@@ -431,29 +431,30 @@ group_j needs the most, because its row and column compares select every word of
 
 The router puts a buffer on each input and output that is not constant (17,135 and 4,108 of them) and a tie cell on each constant output, and after global placement it moves many of these buffers to their pins. With R in 18 bits (deffaf8) detailed routing ended with 110 violations on M2 and M4 under the pins of the north edge, and a run at 17 % utilization still had 500 after 99 iterations. The row therefore keeps two free sites on each side of every cell in global and detailed placement (``PNR_PAD_SITES_lll_final``), so that the cells under the pins take more rows and leave room between them for the vias from the pins. A partial placement blockage along the edges cannot serve instead, because the tap and end cells lie under it and the placement check stops on them.
 
-``make pnr-lll_final`` at ee5eac4, whose final size reduction is that of deffaf8, passed with the padding:
+``make pnr-lll_final`` at 9b44848 (``PNR_CORES=3``), with the output delays of b214ef0 above, passed with the padding:
 
 =========================  ==========================
 Figure                     Value
 =========================  ==========================
-Cells after synthesis      181,990 (14,925 registers)
-Cells after layout         295,718
-Die                        355.0 um square
-Utilization after layout   27.7 %
-Setup slack at WC          174.0 ps
-Hold slack at WC           51.9 ps
-Setup slack at BC          1,009.7 ps
-Hold slack at BC           20.8 ps
+Cells after synthesis      182,005 (14,925 registers)
+Cells after layout         279,245
+Core                       124,550 um2 at 20 %
+Utilization after layout   26.2 %
+Setup slack at WC          302.7 ps
+Hold slack at WC           45.8 ps
+Setup slack at BC          1,073.2 ps
+Hold slack at BC           31.1 ps
 DRC violations             0
 Unrouted nets              0
-Proof                      equal, 288 s
-Flow                       1,103 s
+Proof                      equal, 227 s
+Flow                       1,328 s
 =========================  ==========================
 
-* The synthesis estimate met the clock by 3 ps on the path from the reciprocal register into the mu products. After layout the worst setup path at WC runs from the column of R in the third stage (``f3_col_r``) to the update registers.
-* Global routing started 215,367 tracks over and left 3,823 over after its extra rounds, on gcell edges that all had free tracks. Detailed routing went from 44,965 violations after its first pass to none after its ninth, and the nets that the repair on the extracted routes changed were routed again without a violation.
+* The synthesis estimate met the clock by 8 ps. After layout the worst setup path at WC runs from the mu of the third stage (``f3_mu``) to the update registers.
+* Global routing left 1,648 tracks over after its extra rounds, on gcell edges that all had free tracks, and detailed routing ended with no violation.
 * The outputs were known after the engine's reset.
-* Writing the abstract took about 7 minutes more. The abstract has 10,647 signal pins on M4 and 12,803 on M5, with its power pins on M5.
+* The same row under the output delays before b214ef0 passed at ee5eac4 with 174.0 ps and 51.9 ps of setup and hold slack at WC and 1,009.7 ps and 20.8 ps at BC.
+* The abstract has 23,450 signal pins on M4 and M5, with its power pins on M5.
 
 We also tried to plan the pins for the dispatch, with each engine's inputs on the edge that faces it and the group outputs in the middle of the north and south edges (``make pnr-lll_final`` at 6bc80b3). The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic, and global routing was still 1,781,227 tracks over after 7 of its 30 extra rounds. The pins are therefore left to the pin placer.
 
