@@ -250,6 +250,11 @@ def reduce(real, layers, modulation, cap, final=True):
             "rotations": state.rotations, "skipped": skipped}
 
 
+def marks_error(reduced):
+    """A context whose final size reduction dropped a group is marked in error."""
+    return bool(reduced["skipped"])
+
+
 def identity(real):
     """The context of a build without reduction: the real form with T = Tinv = I and no status."""
     eye = np.eye(MAX_LEVELS, dtype=np.int64)

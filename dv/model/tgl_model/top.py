@@ -7,6 +7,7 @@ import numpy as np
 
 from . import channel
 from . import iter as iter_pass
+from . import lll
 from .constants import OMEGA, bits_per_symbol, levels_per_dim, parse_modulation
 from .context import bounds
 from .detector import detect_stacked, prepare_batch, stack_contexts, to_nr_order
@@ -257,7 +258,7 @@ def run_job(rng, job, phase, s_ch, s_re, lr=True, search_stats=False):
 
     # A context whose final size reduction dropped a group is marked in error as for a framing error of its
     # matrix, and the job's last beat then carries the flag as well.
-    marked = ch_error | {p for p, ctx in enumerate(contexts) if ctx["reduced"]["skipped"]}
+    marked = ch_error | {p for p, ctx in enumerate(contexts) if lll.marks_error(ctx["reduced"])}
     flags = erased | np.isin(prb_of, sorted(marked))
     entries = None
     if job["pass"] == 1:

@@ -334,7 +334,7 @@ def header_fields(rng, item):
 
 def out_header(fields, reduced):
     """The header leaves with the error mark set when the final size reduction dropped a group."""
-    return dict(fields, error=fields["error"] | int(bool(reduced["skipped"])))
+    return dict(fields, error=fields["error"] | int(lll.marks_error(reduced)))
 
 
 def beat_line(kind, index, data, status=None):
