@@ -125,31 +125,32 @@ Without lattice reduction these go to the context store as they are, with ``T = 
 Lattice reduction
 -----------------
 
-The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes, 16 bits), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
+The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. The loop holds every ``R`` entry in 18 bits (``[-131072, 131071]``) and the diagonal in 16 bits. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
 
-Limit of the swap
-    ``RHO2_MIN = 2^10`` (``rho^2`` of ``2^-10``).
+The loop is the LLL loop that size reduces column ``k`` only by column ``k-1``. The size reductions by the lower columns do not change the Gram-Schmidt diagonal or any swap decision, so they are left to the final size reduction. The entries above row ``k-1`` can then grow with the swaps. When an update would take a word out of its range, the loop first size reduces every column (a clean-up) and then repeats the pass, so that a word limit never ends the reduction short of its conditions.
 
 Size reduction of column ``k`` by column ``j`` (``j < k``)
     1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``. A zero ``R[j][j]`` with a nonzero ``R[j][k]`` sets DEGENERATE, because column ``k`` then cannot be size reduced.
     2. Nothing changes when ``mu = 0``.
     3. The update is ``R[i][k] -= mu R[i][j]`` for ``i <= j``, ``T[i][k] -= mu T[i][j]`` for every ``i``, and ``Tinv[j][m] += mu Tinv[k][m]`` for every ``m``.
-    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. An update that overflows is not made.
+    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves 18 bits, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. An update that overflows is not made.
 
 Swap of columns ``k-1`` and ``k``
     With ``a = R[k-1][k]``, ``c = R[k][k]`` and ``b = R[k-1][k-1]``:
 
-    1. ``rho2 = a^2 + c^2`` (fraction 20).
+    1. ``rho2 = a^2 + c^2`` (fraction 20). When ``rho2 < 2^10``, ``a`` and ``c`` are taken times ``2^5`` and ``rho2`` times ``2^10`` in steps 2 and 3, so the inverse square root always sees at least ``2^10``.
     2. ``w = invsqrt(rho2)``, U5.18 in 24 bits.
     3. ``cg = sat(rnd(a * w, 14), 16)`` and ``sg = sat(rnd(c * w, 14), 16)``, S1.14.
     4. Columns ``k-1`` and ``k`` of ``R`` and of ``T`` are exchanged, and rows ``k-1`` and ``k`` of ``Tinv``.
-    5. Rows ``k-1`` and ``k`` are rotated. For every pair ``(x, y)`` of row ``k-1`` and row ``k`` entries in the same column, ``x' = sat(rnd(cg x + sg y, 14), 16)`` and ``y' = sat(rnd(sg x - cg y, 14), 16)``. This applies to the ``R`` columns ``k-1 .. n-1``, to all 32 columns of ``Q`` and to ``d`` (``x = d[k-1]``, ``y = d[k]``).
+    5. Rows ``k-1`` and ``k`` are rotated. For every pair ``(x, y)`` of row ``k-1`` and row ``k`` entries in the same column, ``x' = rnd(cg x + sg y, 14)`` and ``y' = rnd(sg x - cg y, 14)``. This applies to the ``R`` columns ``k-1 .. n-1`` and, with ``sat(..., 16)`` on both results, to all 32 columns of ``Q`` and to ``d`` (``x = d[k-1]``, ``y = d[k]``).
     6. ``R[k][k-1]`` is set to 0.
     7. ``recip_(k-1)`` and ``recip_k`` are recomputed from the new diagonal.
 
-    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative. A swap overflows when ``sat`` in step 5 changes any ``R`` or ``d`` entry. Such a swap is not made.
+    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative, and the two new diagonal entries are below ``b`` but for the rounding. A swap overflows when a rotated ``R`` entry leaves 18 bits or a new diagonal entry leaves 16 bits. Such a swap is not made. The original ``a`` and ``c`` lie within 16 bits, because ``R[k-1][k]`` has just been size reduced by a nonzero ``b`` (a swap is never due when ``b = 0``).
 
-Inverse square root ``invsqrt(v)``, for ``v >= RHO2_MIN``
+    A swap whose rotation saturates ``d`` is made. It sets OVERFLOW, and the context is marked in error (see Status), because its displacement is no longer that of the basis.
+
+Inverse square root ``invsqrt(v)``, for ``2^10 <= v < 2^32``
     A shift-and-add normalization of the CORDIC family.
 
     1. ``p`` is the index of the leading one of ``v``. ``s = 31 - p``, less 1 when odd, so ``s`` is even and ``m = v << s`` lies in ``[2^30, 2^32)``.
@@ -158,39 +159,45 @@ Inverse square root ``invsqrt(v)``, for ``v >= RHO2_MIN``
 
     ``y`` approaches ``2^22 / sqrt(m / 2^32)``, so the result is ``2^18 / sqrt(v / 2^20)``.
 
+Clean-up
+    The groups ``j = n-2`` down to 0 of the final size reduction (below), with its ranges. A context has ``max(1, ceil(C / 16))`` clean-ups, where ``C`` is its swap cap, so one at the default cap. A clean-up in which a group is not made ends the loop with status OVERFLOW.
+
 The loop
     ``k = 1`` and ``swaps = 0``. While ``k < n``:
 
-    1. Size reduction of column ``k`` by column ``k-1``. If it overflows, the loop ends with status OVERFLOW.
+    1. Size reduction of column ``k`` by column ``k-1``. If it overflows, the loop runs a clean-up and repeats this pass, or ends with status OVERFLOW when the context has no clean-up left.
     2. The Lovasz test with ``delta = 3/4``: a swap is due when ``3 R[k-1][k-1]^2 > 4 (R[k-1][k]^2 + R[k][k]^2)``, in exact integers.
     3. No swap due: ``k = k + 1``.
     4. Swap due and ``swaps`` equal to the job's cap: the loop ends with status CAP.
-    5. Swap due and ``R[k-1][k]^2 + R[k][k]^2 < RHO2_MIN``: the loop ends with status DEGENERATE. The swap is not made, because its rotation would wipe two rows.
-    6. Swap due and its rotation overflows: the loop ends with status OVERFLOW, and the swap is not made.
+    5. Swap due and ``R[k-1][k] = R[k][k] = 0``: the loop ends with status DEGENERATE, and the swap is not made, because column ``k`` has no component left. This needs ``R[k-1][k-1] > 0`` with a zero ``R[k][k]``, which only a singular basis at ``sigma^2 = 0`` has.
+    6. Swap due and its rotation overflows: as in step 1, the loop runs a clean-up and repeats this pass, or ends with status OVERFLOW when the context has no clean-up left. The swap is not made.
     7. Otherwise the swap is made, ``swaps = swaps + 1`` and ``k = max(k - 1, 1)``.
 
-    With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` times.
+    With a cap of ``C`` the loop runs at most ``n - 1 + 2C + 1`` passes besides the passes that a clean-up repeats.
 
 Final size reduction
-    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 18 bits (``[-131072, 131071]``), because a group can push the rows above its own out of 16 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
+    After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 20 bits (``[-524288, 524287]``), because a group can push the rows above its own out of 18 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
 
-    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 18 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits. A context with a group that was not made is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside 16 bits.
+    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 20 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value whenever every group was made. A clean-up ends with the same words, in 18 bits, and the loop goes on from them.
 
 Status
-    ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written.
+    ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written. A context with a group that was not made, in a clean-up or in the final size reduction, or with a saturated ``d``, is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside its words.
 
 Outputs
     ``R``, ``Q``, ``d``, ``recip``, ``T``, ``Tinv`` and the status. ``T Tinv = I`` holds exactly and ``det T = +-1`` after every step, because every update is an exact elementary integer operation applied to both.
+
+Limits of the formats
+    The context holds ``T`` and ``Tinv`` in S7.0. A basis whose reduction needs a multiplier above 127, or a ``T`` or ``Tinv`` entry outside ``[-127, 127]``, even after a clean-up, ends with OVERFLOW and breaks a condition. Such a basis has a weak column nearly parallel to a strong one, so that the size condition itself asks for a multiplier near the ratio of their norms (``channel.overflow_channel`` of the model builds one). A context that needs more clean-ups than its cap gives ends the same way. We found neither among the random channels of ``make lll-survey``.
 
 Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made;
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set or the basis is singular;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz condition. DEGENERATE marks a zero diagonal or a due swap below ``RHO2_MIN``, and the basis counts as singular only when DEGENERATE is set and ``sigma^2 = 0``, because the extended channel has linearly independent columns for every ``sigma^2`` above 0. OVERFLOW excuses neither condition.
+    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``, and the basis counts as singular only when DEGENERATE is set and ``sigma^2 = 0``, because the extended channel has linearly independent columns for every ``sigma^2`` above 0. OVERFLOW excuses neither condition.
 
 Bounds
 ------
