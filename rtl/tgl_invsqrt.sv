@@ -1,16 +1,16 @@
-// Pipelined shift-and-add inverse square root of rho^2, two normalization steps a stage.
+// Pipelined shift-and-add inverse square root of rho^2, five normalization steps a stage.
 module tgl_invsqrt
   import tgl_pkg::*;
 (
     input  logic                 clk,
     input  logic                 reset,
     input  logic                 in_valid,
-    input  logic [   RHO2_W-1:0] in_value,   // at least RHO2_MIN
+    input  logic [   RHO2_W-1:0] in_value,   // not 0
     output logic                 out_valid,
     output logic [INVSQRT_W-1:0] out_value   // U5.18
 );
 
-  localparam int STEPS_PER_STAGE = 2;
+  localparam int STEPS_PER_STAGE = 5;
   localparam int STEP_STAGES = INVSQRT_ITER / STEPS_PER_STAGE;
   localparam int LATENCY = STEP_STAGES + 2;
   localparam int LEAD_W = $clog2(RHO2_W);
@@ -19,6 +19,8 @@ module tgl_invsqrt
   localparam int Y_W = INVSQRT_W + 1;
   localparam int Y_START = 1 << 22;
   localparam int ROUND_BASE = 10;
+  localparam int SCALE_LEAD = $clog2(RHO2_MIN);
+  localparam int SCALE_HALF = RHO2_SCALE / 2;
 
   if (INVSQRT_ITER % STEPS_PER_STAGE != 0) begin : g_step_error
     $error(
@@ -32,50 +34,35 @@ module tgl_invsqrt
     logic [LEAD_W-1:0] half_shift;  // s / 2 of the normalization
   } state_t;
 
-  // x + (x >> (i-1)) + (x >> 2i) with the carries above bit 31 kept apart
-  function automatic logic [TRIAL_W-1:0] trial(input logic [X_W-1:0] x, input int i);
-    return TRIAL_W'(x) + TRIAL_W'(x >> (i - 1)) + TRIAL_W'(x >> (2 * i));
-  endfunction
-
-  // The second step is evaluated for both outcomes of the first, so only its own carry-out
-  // selects the result.
-  function automatic state_t step_pair(input state_t current, input int i);
+  // Each step takes its decision from the carry out of bit 31 of its own adder, so no comparator sits
+  // between the steps of a stage.
+  function automatic state_t step(input state_t current, input int i);
     state_t next;
-    logic [TRIAL_W-1:0] first;
-    logic [TRIAL_W-1:0] second_kept;
-    logic [TRIAL_W-1:0] second_taken;
-    logic [Y_W-1:0] y_first;
-    logic [Y_W-1:0] y_kept;
-    logic [Y_W-1:0] y_taken;
-    logic first_fits;
-    logic kept_fits;
-    logic taken_fits;
+    logic [TRIAL_W-1:0] trial;
 
-    first = trial(current.x, i);
-    second_kept = trial(current.x, i + 1);
-    second_taken = trial(first[X_W-1:0], i + 1);
-    first_fits = first[TRIAL_W-1:X_W] == '0;
-    kept_fits = second_kept[TRIAL_W-1:X_W] == '0;
-    taken_fits = second_taken[TRIAL_W-1:X_W] == '0;
-
-    y_first = current.y + (current.y >> i);
-    y_kept = current.y + (current.y >> (i + 1));
-    y_taken = y_first + (y_first >> (i + 1));
-
-    next = current;
-    if (first_fits) begin
-      next.x = taken_fits ? second_taken[X_W-1:0] : first[X_W-1:0];
-      next.y = taken_fits ? y_taken : y_first;
-    end else if (kept_fits) begin
-      next.x = second_kept[X_W-1:0];
-      next.y = y_kept;
+    trial = TRIAL_W'(current.x) + TRIAL_W'(current.x >> (i - 1)) + TRIAL_W'(current.x >> (2 * i));
+    next  = current;
+    if (trial[TRIAL_W-1:X_W] == '0) begin
+      next.x = trial[X_W-1:0];
+      next.y = current.y + (current.y >> i);
     end
     return next;
   endfunction
 
+  function automatic state_t stage_steps(input state_t current, input int first);
+    state_t next;
+
+    next = current;
+    for (int offset = 0; offset < STEPS_PER_STAGE; offset++) next = step(next, first + offset);
+    return next;
+  endfunction
+
   // NORMALIZE
+  // A value below RHO2_MIN stands for itself times 2^10. Its normalized mantissa is the same, so only
+  // the final shift changes, which keeps the scaling off the path through the shifter.
   logic [LEAD_W-1:0] lead;
   logic [LEAD_W-1:0] shift;
+  logic [LEAD_W-1:0] half_shift;
 
   always_comb begin
     lead = '0;
@@ -84,6 +71,8 @@ module tgl_invsqrt
     end
     shift = LEAD_W'(RHO2_W - 1) - lead;
     shift[0] = 1'b0;
+    half_shift = shift >> 1;
+    if (lead < LEAD_W'(SCALE_LEAD)) half_shift = half_shift - LEAD_W'(SCALE_HALF);
   end
 
   // STEPS
@@ -98,9 +87,9 @@ module tgl_invsqrt
   always_ff @(posedge clk) begin
     state_pipe[0].x <= in_value << shift;
     state_pipe[0].y <= Y_W'(Y_START);
-    state_pipe[0].half_shift <= shift >> 1;
+    state_pipe[0].half_shift <= half_shift;
     for (int stage = 0; stage < STEP_STAGES; stage++) begin
-      state_pipe[stage+1] <= step_pair(state_pipe[stage], STEPS_PER_STAGE * stage + 1);
+      state_pipe[stage+1] <= stage_steps(state_pipe[stage], STEPS_PER_STAGE * stage + 1);
     end
   end
 
