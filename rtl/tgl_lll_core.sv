@@ -15,6 +15,10 @@ module tgl_lll_core
     input  logic        [      CAP_W-1:0] cap,
     output logic                          done,
     output lll_status_t                   status,
+    output logic                          clean,
+    input  logic                          clean_end,
+    input  logic                          clean_overflow,
+    output logic                          mark_error,
     output logic                          log_valid,
     input  logic                          log_ready,
     output logic        [      DIM_W-1:0] log_k,
@@ -22,10 +26,10 @@ module tgl_lll_core
     output word_t                         log_sg,
     input  logic                          group_we,
     input  logic        [      DIM_W-1:0] group_j,
-    input  rmat_t                         group_r,
+    input  lmat_t                         group_r,
     input  tmat_t                         group_t,
     input  tvec_t                         group_tinv_row,
-    output rmat_t                         r_mat,
+    output lmat_t                         r_mat,
     output tmat_t                         t_mat,
     output tmat_t                         tinv_mat,
     output recip_vec_t                    recip,
@@ -44,15 +48,15 @@ module tgl_lll_core
   // LOOP
   logic reduce_we;
   logic [DIM_W-1:0] reduce_k;
-  rvec_t reduce_r_col;
+  lvec_t reduce_r_col;
   tvec_t reduce_t_col;
   tvec_t reduce_tinv_row;
   logic swap_we;
   logic [DIM_W-1:0] swap_k;
-  rvec_t swap_r_left;
-  rvec_t swap_r_right;
-  rvec_t swap_r_upper;
-  rvec_t swap_r_lower;
+  lvec_t swap_r_left;
+  lvec_t swap_r_right;
+  lvec_t swap_r_upper;
+  lvec_t swap_r_lower;
   tvec_t swap_t_left;
   tvec_t swap_t_right;
   tvec_t swap_tinv_upper;
@@ -77,6 +81,10 @@ module tgl_lll_core
       .d              (d),
       .done           (done),
       .status         (status),
+      .clean          (clean),
+      .clean_end      (clean_end),
+      .clean_overflow (clean_overflow),
+      .mark_error     (mark_error),
       .reduce_we      (reduce_we),
       .reduce_k       (reduce_k),
       .reduce_r_col   (reduce_r_col),
@@ -108,13 +116,13 @@ module tgl_lll_core
   // STATE ARRAYS
   for (genvar row = 0; row < DIM; row++) begin : g_row
     for (genvar col = 0; col < DIM; col++) begin : g_col
-      word_t r_word;
-      tint_t t_word;
-      tint_t tinv_word;
+      lword_t r_word;
+      tint_t  t_word;
+      tint_t  tinv_word;
 
       always_ff @(posedge clk) begin
         if (take && in_kind == PREP_RCOL && in_index == 4'(col)) begin
-          r_word <= in_data[DATA_W*row+:DATA_W];
+          r_word <= lword_t'($signed(in_data[DATA_W*row+:DATA_W]));
         end else if (reduce_we && reduce_k == DIM_W'(col) && row < col) begin
           r_word <= reduce_r_col[row];
         end else if (swap_we && row < int'(swap_k) - 1) begin
@@ -191,7 +199,8 @@ module tgl_lll_core
   end
 
   // UNLOAD
-  // The Q rows come from the Q store, which reads the row that unload_part names.
+  // The Q rows come from the Q store, which reads the row that unload_part names. R leaves as the low
+  // 16 bits of its words.
   logic [PREP_W-1:0] unload_beat;
 
   always_comb begin
@@ -213,7 +222,7 @@ module tgl_lll_core
       end
       PREP_RCOL: begin
         for (int row = 0; row < DIM; row++) begin
-          unload_beat[DATA_W*row+:DATA_W] = r_mat[row][unload_part];
+          unload_beat[DATA_W*row+:DATA_W] = r_mat[row][unload_part][DATA_W-1:0];
         end
       end
       default: unload_beat = unload_data;

@@ -1,4 +1,4 @@
-// Speculative reduction loop of one engine and its swap pipeline.
+// Speculative reduction loop of one engine with its swap pipeline and clean-up hand-over.
 module tgl_lll_loop
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
@@ -8,24 +8,28 @@ module tgl_lll_loop
     input  logic                      start,
     input  logic        [COUNT_W-1:0] n,
     input  logic        [  CAP_W-1:0] cap,
-    input  rmat_t                     r,
+    input  lmat_t                     r,
     input  tmat_t                     t,
     input  tmat_t                     tinv,
     input  recip_vec_t                recip,
     input  rvec_t                     d,
     output logic                      done,
     output lll_status_t               status,
+    output logic                      clean,            // arrays handed to a clean-up
+    input  logic                      clean_end,
+    input  logic                      clean_overflow,   // with clean_end, a group was not made
+    output logic                      mark_error,       // a swap saturated d
     output logic                      reduce_we,
     output logic        [  DIM_W-1:0] reduce_k,
-    output rvec_t                     reduce_r_col,     // rows above k
+    output lvec_t                     reduce_r_col,     // rows above k
     output tvec_t                     reduce_t_col,
     output tvec_t                     reduce_tinv_row,  // row k-1
     output logic                      swap_we,
     output logic        [  DIM_W-1:0] swap_k,
-    output rvec_t                     swap_r_left,      // new column k-1 above row k-1
-    output rvec_t                     swap_r_right,     // new column k above row k-1
-    output rvec_t                     swap_r_upper,     // new row k-1
-    output rvec_t                     swap_r_lower,     // new row k
+    output lvec_t                     swap_r_left,      // new column k-1 above row k-1
+    output lvec_t                     swap_r_right,     // new column k above row k-1
+    output lvec_t                     swap_r_upper,     // new row k-1
+    output lvec_t                     swap_r_lower,     // new row k
     output tvec_t                     swap_t_left,
     output tvec_t                     swap_t_right,
     output tvec_t                     swap_tinv_upper,
@@ -43,14 +47,17 @@ module tgl_lll_loop
     output word_t                     log_sg
 );
 
-  localparam int PROD_W = 2 * DATA_W;
+  localparam int PROD_W = DATA_W + LOOP_R_W;  // cg or sg times an R entry
   localparam int RECIP_LATENCY = 6;  // of tgl_nr_recip, asserted in the checker
+  localparam int CLEANUP_SHIFT = $clog2(CLEANUP_SWAPS);
+  localparam int CLEANUP_W = CAP_W - CLEANUP_SHIFT + 1;
 
-  typedef enum logic [1:0] {
-    LOOP_IDLE = 2'd0,
-    LOOP_RUN  = 2'd1,
-    LOOP_SWAP = 2'd2,
-    LOOP_DONE = 2'd3
+  typedef enum logic [2:0] {
+    LOOP_IDLE  = 3'd0,
+    LOOP_RUN   = 3'd1,
+    LOOP_SWAP  = 3'd2,
+    LOOP_CLEAN = 3'd3,
+    LOOP_DONE  = 3'd4
   } loop_state_e;
 
   typedef logic [SQUARE_W-1:0] square_t;
@@ -72,9 +79,8 @@ module tgl_lll_loop
   logic [DIM-1:0] recip_ready;
   logic [DIM-1:0] recip_soon;  // arrives in the next cycle
   logic [DIM-1:0] recip_usable;
-  logic swap_start;
-  logic stop;
-  logic finish;
+  logic [CLEANUP_W-1:0] cleanups;  // clean-ups left to the context
+  logic [CLEANUP_W-1:0] cleanup_budget;
 
   // ISSUE
   // A new k is issued every other cycle on the guess that the iteration ahead keeps its pair.
@@ -84,7 +90,7 @@ module tgl_lll_loop
 
   logic s1_valid;
   logic [DIM_W-1:0] s1_k;
-  word_t s1_a;
+  lword_t s1_a;
   word_t s1_b;
   word_t s1_c;
   logic [RECIP_W-1:0] s1_recip;
@@ -96,12 +102,13 @@ module tgl_lll_loop
     else s1_valid <= issue;
   end
 
+  // The diagonal is held in 16 bits, so b and c take the low bits of their words.
   always_ff @(posedge clk) begin
     if (issue) begin
       s1_k          <= issue_k;
       s1_a          <= r[issue_k-1'b1][issue_k];
-      s1_b          <= r[issue_k-1'b1][issue_k-1'b1];
-      s1_c          <= r[issue_k][issue_k];
+      s1_b          <= r[issue_k-1'b1][issue_k-1'b1][DATA_W-1:0];
+      s1_c          <= r[issue_k][issue_k][DATA_W-1:0];
       s1_recip      <= recip[issue_k-1'b1];
       s1_recip_late <= !recip_ready[issue_k-1'b1];
     end
@@ -114,12 +121,12 @@ module tgl_lll_loop
   // MU PRODUCTS AND SQUARES
   logic s2_valid;
   logic [DIM_W-1:0] s2_k;
-  mu_product_t s2_product;
+  loop_product_t s2_product;
   square_t s2_b2;
   square_t s2_c2;
   logic s2_b_zero;
   logic s2_a_zero;
-  word_t s2_a;
+  word_t s2_a;  // low bits, for R[k-1][k] after its reduction
   word_t s2_b;
   word_t s2_c;
 
@@ -130,12 +137,12 @@ module tgl_lll_loop
 
   always_ff @(posedge clk) begin
     s2_k       <= s1_k;
-    s2_product <= mu_product(s1_a, s1_recip_used);
+    s2_product <= loop_mu_product(s1_a, s1_recip_used);
     s2_b2      <= square_t'(s1_b * s1_b);
     s2_c2      <= square_t'(s1_c * s1_c);
     s2_b_zero  <= s1_b == '0;
     s2_a_zero  <= s1_a == '0;
-    s2_a       <= s1_a;
+    s2_a       <= s1_a[DATA_W-1:0];
     s2_b       <= s1_b;
     s2_c       <= s1_c;
   end
@@ -144,8 +151,8 @@ module tgl_lll_loop
   logic signed [WIDE_W-1:0] mu_wide;
   logic mu_zero;
   logic forward;
-  rvec_t col_j;
-  rvec_t col_k;
+  lvec_t col_j;
+  lvec_t col_k;
   tvec_t t_j;
   tvec_t t_k;
 
@@ -157,11 +164,11 @@ module tgl_lll_loop
 
   // The previous iteration writes its column two cycles from now, so it is taken from its pipeline.
   always_comb begin
-    mu_wide = mu_round(s2_product);
+    mu_wide = loop_mu_round(s2_product);
     mu_zero = s2_b_zero || mu_wide == '0;
     forward = s4_valid && s4_k == s2_k - 1'b1;
     for (int row = 0; row < DIM; row++) begin
-      col_j[row] = forward ? s4_r_new[row][DATA_W-1:0] : r[row][s2_k-1'b1];
+      col_j[row] = forward ? s4_r_new[row][LOOP_R_W-1:0] : r[row][s2_k-1'b1];
       col_k[row] = r[row][s2_k];
       t_j[row]   = forward ? s4_t_new[row][T_W-1:0] : t[row][s2_k-1'b1];
       t_k[row]   = t[row][s2_k];
@@ -179,8 +186,8 @@ module tgl_lll_loop
   word_t s3_a;
   word_t s3_b;
   word_t s3_c;
-  rvec_t s3_col_j;
-  rvec_t s3_col_k;
+  lvec_t s3_col_j;
+  lvec_t s3_col_k;
   tvec_t s3_t_j;
   tvec_t s3_t_k;
   tvec_t s3_tinv_j;
@@ -217,7 +224,7 @@ module tgl_lll_loop
   square3_t s4_b3;
   square_t s4_c2;
   word_t s4_c;
-  word_t s4_a_new;
+  word_t s4_a_new;  // low bits of the reduced R[k-1][k]
 
   always_ff @(posedge clk) begin
     if (reset || flush) s4_valid <= 1'b0;
@@ -241,6 +248,8 @@ module tgl_lll_loop
   end
 
   // RANGE CHECKS
+  // A reduced R[k-1][k] lies within 16 bits whenever b is not 0 and nothing overflows, and a swap is
+  // never due when b is 0, so the Lovasz test and the swap take its low 16 bits.
   word_t a_new;
   logic  range_over;
 
@@ -248,7 +257,7 @@ module tgl_lll_loop
     a_new = s4_a_new;
     range_over = s4_mu_over;
     for (int row = 0; row < DIM; row++) begin
-      if (row < int'(s4_k) && !fits_word(WIDE_W'(s4_r_new[row]))) range_over = 1'b1;
+      if (row < int'(s4_k) && !fits_loop(WIDE_W'(s4_r_new[row]))) range_over = 1'b1;
       if (!fits_tint(WIDE_W'(s4_t_new[row])) || !fits_tint(WIDE_W'(s4_tinv_new[row])))
         range_over = 1'b1;
     end
@@ -259,12 +268,13 @@ module tgl_lll_loop
   logic s5_mu_zero;
   logic s5_range_over;
   logic s5_singular;
+  logic s5_pair_zero;  // a = c = 0
   word_t s5_a;
   word_t s5_c;
   square_t s5_a2;
   square_t s5_c2;
   square3_t s5_b3;
-  rvec_t s5_r_col;
+  lvec_t s5_r_col;
   tvec_t s5_t_col;
   tvec_t s5_tinv_row;
 
@@ -278,43 +288,57 @@ module tgl_lll_loop
     s5_mu_zero    <= s4_mu_zero;
     s5_range_over <= range_over;
     s5_singular   <= s4_singular;
+    s5_pair_zero  <= a_new == '0 && s4_c == '0;
     s5_a          <= a_new;
     s5_c          <= s4_c;
     s5_a2         <= square_t'(a_new * a_new);
     s5_c2         <= s4_c2;
     s5_b3         <= s4_b3;
     for (int row = 0; row < DIM; row++) begin
-      s5_r_col[row]    <= s4_r_new[row][DATA_W-1:0];
+      s5_r_col[row]    <= s4_r_new[row][LOOP_R_W-1:0];
       s5_t_col[row]    <= s4_t_new[row][T_W-1:0];
       s5_tinv_row[row] <= s4_tinv_new[row][T_W-1:0];
     end
   end
 
   // LOVASZ TEST AND OUTCOME
-  logic overflow;
+  logic size_over;
   logic [RHO2_W-1:0] rho2;
+  logic rho2_small;
   logic swap_due;
+  logic cap_stop;
+  logic pair_stop;
+  logic swap_start;
+  logic finish;
 
   always_comb begin
-    overflow = s5_valid && !s5_mu_zero && s5_range_over;
+    size_over = s5_valid && !s5_mu_zero && s5_range_over;
     rho2 = RHO2_W'(s5_a2) + RHO2_W'(s5_c2);
-    swap_due = s5_valid && !overflow && (SQUARE_W + 2)'(s5_b3) > {rho2, 2'b00};
+    rho2_small = rho2 < RHO2_W'(RHO2_MIN);
+    swap_due = s5_valid && !size_over && (SQUARE_W + 2)'(s5_b3) > {rho2, 2'b00};
+    cap_stop = swap_due && status.swaps == cap;
+    pair_stop = swap_due && !cap_stop && s5_pair_zero;
+    swap_start = swap_due && !cap_stop && !s5_pair_zero;
+    finish = s5_valid && !size_over && !swap_due && COUNT_W'(s5_k) == n - 1'b1;
   end
 
-  assign flush = overflow || swap_due;
-  assign stop = overflow || (swap_due && (status.swaps == cap || rho2 < RHO2_W'(RHO2_MIN)));
-  assign swap_start = swap_due && !stop;
-  assign finish = s5_valid && !overflow && !swap_due && COUNT_W'(s5_k) == n - 1'b1;
+  assign flush = size_over || swap_due;
 
-  assign reduce_we = s5_valid && !overflow && !s5_mu_zero;
+  assign reduce_we = s5_valid && !size_over && !s5_mu_zero;
   assign reduce_k = s5_k;
   assign reduce_r_col = s5_r_col;
   assign reduce_t_col = s5_t_col;
   assign reduce_tinv_row = s5_tinv_row;
 
   // LOOP STATE
+  // A size reduction or a swap that would leave a word's range hands the arrays to a clean-up while
+  // the context has one left, and the pass at the same k runs again after it.
   logic swap_fire;
   logic swap_abort;
+  logic swap_d_saturates;
+
+  assign cleanup_budget = cap == '0 ? CLEANUP_W'(1) :
+      CLEANUP_W'((cap - 1'b1) >> CLEANUP_SHIFT) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -322,27 +346,31 @@ module tgl_lll_loop
       next_k      <= '0;
       issued      <= 1'b0;
       status      <= '0;
+      mark_error  <= 1'b0;
+      cleanups    <= '0;
       recip_ready <= '1;
     end else if (start) begin
       state       <= n >= COUNT_W'(2) ? LOOP_RUN : LOOP_DONE;
       next_k      <= COUNT_W'(1);
       issued      <= 1'b0;
       status      <= '0;
+      mark_error  <= 1'b0;
+      cleanups    <= cleanup_budget;
       recip_ready <= '1;
     end else begin
       issued <= issue;
       if (issue) next_k <= next_k + 1'b1;
-      if (overflow || swap_abort) status.overflow <= 1'b1;
-      if (swap_due && status.swaps == cap) status.cap_reached <= 1'b1;
-      else if (swap_due && rho2 < RHO2_W'(RHO2_MIN)) status.degenerate <= 1'b1;
-      if (s5_valid && s5_singular) status.degenerate <= 1'b1;
+      if (cap_stop) status.cap_reached <= 1'b1;
+      if (pair_stop || (s5_valid && s5_singular)) status.degenerate <= 1'b1;
       if (swap_fire) begin
         status.swaps <= status.swaps + 1'b1;
         next_k <= (swap_k == DIM_W'(1)) ? COUNT_W'(1) : COUNT_W'(swap_k - 1'b1);
-      end
-      if (swap_fire) begin
         recip_ready[swap_k-1'b1] <= 1'b0;
         recip_ready[swap_k] <= 1'b0;
+      end
+      if (swap_fire && swap_d_saturates) begin
+        status.overflow <= 1'b1;
+        mark_error <= 1'b1;
       end
       if (recip_we) begin
         recip_ready[recip_k-1'b1] <= 1'b1;
@@ -350,22 +378,51 @@ module tgl_lll_loop
       end
       case (state)
         LOOP_RUN: begin
-          if (stop || finish) state <= LOOP_DONE;
-          else if (swap_start) state <= LOOP_SWAP;
+          if (size_over && cleanups != '0) begin
+            state    <= LOOP_CLEAN;
+            next_k   <= COUNT_W'(s5_k);
+            cleanups <= cleanups - 1'b1;
+          end else if (size_over) begin
+            state <= LOOP_DONE;
+            status.overflow <= 1'b1;
+          end else if (cap_stop || pair_stop || finish) begin
+            state <= LOOP_DONE;
+          end else if (swap_start) begin
+            state <= LOOP_SWAP;
+          end
         end
         LOOP_SWAP: begin
-          if (swap_fire) state <= LOOP_RUN;
-          else if (swap_abort) state <= LOOP_DONE;
+          if (swap_fire) begin
+            state <= LOOP_RUN;
+          end else if (swap_abort && cleanups != '0) begin
+            state    <= LOOP_CLEAN;
+            next_k   <= COUNT_W'(swap_k);
+            cleanups <= cleanups - 1'b1;
+          end else if (swap_abort) begin
+            state <= LOOP_DONE;
+            status.overflow <= 1'b1;
+          end
+        end
+        LOOP_CLEAN: begin
+          if (clean_end && clean_overflow) begin
+            state <= LOOP_DONE;
+            status.overflow <= 1'b1;
+          end else if (clean_end) begin
+            state <= LOOP_RUN;
+          end
         end
         default: ;
       endcase
     end
   end
 
-  // The final size reduction reads every reciprocal, so the loop reports done once they are current.
-  assign done = state == LOOP_DONE && &recip_ready;
+  // The final size reduction and a clean-up read every reciprocal, so both wait until they are current.
+  // A clean-up writes the arrays while clean is high, and the loop is idle until clean_end.
+  assign done  = state == LOOP_DONE && &recip_ready;
+  assign clean = state == LOOP_CLEAN && &recip_ready;
 
   // INVERSE SQUARE ROOT
+  // Below RHO2_MIN the unit takes rho2 times 2^10, so a and c are taken times 2^5.
   word_t swap_a;
   word_t swap_c;
   logic w_valid;
@@ -374,8 +431,8 @@ module tgl_lll_loop
   always_ff @(posedge clk) begin
     if (swap_start) begin
       swap_k <= s5_k;
-      swap_a <= s5_a;
-      swap_c <= s5_c;
+      swap_a <= rho2_small ? s5_a <<< (RHO2_SCALE / 2) : s5_a;
+      swap_c <= rho2_small ? s5_c <<< (RHO2_SCALE / 2) : s5_c;
     end
   end
 
@@ -420,8 +477,8 @@ module tgl_lll_loop
   logic x1_valid;
   products_t x1_products[DIM];
   products_t x1_d_products;
-  rvec_t x_row;
-  rvec_t y_row;
+  lvec_t x_row;
+  lvec_t y_row;
   word_t x_d;
   word_t y_d;
 
@@ -470,32 +527,36 @@ module tgl_lll_loop
   end
 
   // ROTATED ROWS
-  // The rows are registered with a saturation flag, because a swap that saturates an R or d entry
-  // must not be made and the flag cannot reach every state register in the rounding cycle.
+  // The rows are registered with their range flags, because a swap that leaves a range must not be
+  // made and the flag cannot reach every state register in the rounding cycle. R keeps 18 bits and
+  // the new diagonal 16. A saturated d does not stop the swap.
   logic signed [WIDE_W-1:0] upper_wide[DIM];
   logic signed [WIDE_W-1:0] lower_wide[DIM];
   logic signed [WIDE_W-1:0] d_upper_wide;
   logic signed [WIDE_W-1:0] d_lower_wide;
-  logic saturates;
+  logic rotation_over;
+  logic d_saturates;
 
   always_comb begin
-    saturates = 1'b0;
+    rotation_over = 1'b0;
     for (int col = 0; col < DIM; col++) begin
       upper_wide[col] =
           givens_scale(WIDE_W'(x1_products[col].cg_x) + WIDE_W'(x1_products[col].sg_y));
       lower_wide[col] =
           givens_scale(WIDE_W'(x1_products[col].sg_x) - WIDE_W'(x1_products[col].cg_y));
       if (col >= int'(swap_k) - 1 && col < int'(n)) begin
-        if (!fits_word(upper_wide[col]) || !fits_word(lower_wide[col])) saturates = 1'b1;
+        if (!fits_loop(upper_wide[col]) || !fits_loop(lower_wide[col])) rotation_over = 1'b1;
       end
+      if (col == int'(swap_k) - 1 && !fits_word(upper_wide[col])) rotation_over = 1'b1;
+      if (col == int'(swap_k) && !fits_word(lower_wide[col])) rotation_over = 1'b1;
     end
     d_upper_wide = givens_scale(WIDE_W'(x1_d_products.cg_x) + WIDE_W'(x1_d_products.sg_y));
     d_lower_wide = givens_scale(WIDE_W'(x1_d_products.sg_x) - WIDE_W'(x1_d_products.cg_y));
-    if (!fits_word(d_upper_wide) || !fits_word(d_lower_wide)) saturates = 1'b1;
+    d_saturates  = !fits_word(d_upper_wide) || !fits_word(d_lower_wide);
   end
 
   logic x2_valid;
-  logic x2_saturates;
+  logic x2_over;
 
   always_ff @(posedge clk) begin
     if (reset) x2_valid <= 1'b0;
@@ -505,10 +566,11 @@ module tgl_lll_loop
 
   always_ff @(posedge clk) begin
     if (x1_valid) begin
-      x2_saturates <= saturates;
+      x2_over <= rotation_over;
+      swap_d_saturates <= d_saturates;
       for (int col = 0; col < DIM; col++) begin
-        swap_r_upper[col] <= sat_word(upper_wide[col]);
-        swap_r_lower[col] <= sat_word(lower_wide[col]);
+        swap_r_upper[col] <= upper_wide[col][LOOP_R_W-1:0];
+        swap_r_lower[col] <= lower_wide[col][LOOP_R_W-1:0];
       end
       swap_r_lower[swap_k-1'b1] <= '0;
       swap_d_upper <= sat_word(d_upper_wide);
@@ -516,10 +578,10 @@ module tgl_lll_loop
     end
   end
 
-  assign log_valid = x2_valid && !x2_saturates;
+  assign log_valid = x2_valid && !x2_over;
   assign log_k = swap_k;
   assign swap_fire = log_valid && log_ready;
-  assign swap_abort = x2_valid && x2_saturates;
+  assign swap_abort = x2_valid && x2_over;
   assign swap_we = swap_fire;
 
   // NEW RECIPROCALS
@@ -539,7 +601,7 @@ module tgl_lll_loop
       .clk      (clk),
       .rst_n    (!reset),
       .in_valid (swap_fire),
-      .in_value (swap_r_upper[swap_k-1'b1]),
+      .in_value (swap_r_upper[swap_k-1'b1][DATA_W-1:0]),
       .out_valid(recip_upper_valid),
       .out_value(recip_upper)
   );
@@ -553,7 +615,7 @@ module tgl_lll_loop
       .clk      (clk),
       .rst_n    (!reset),
       .in_valid (swap_fire),
-      .in_value (swap_r_lower[swap_k]),
+      .in_value (swap_r_lower[swap_k][DATA_W-1:0]),
       .out_valid(recip_lower_valid),
       .out_value(recip_lower)
   );

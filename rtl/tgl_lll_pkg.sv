@@ -19,13 +19,17 @@ package tgl_lll_pkg;
   localparam int RECIP_HALF_W = RECIP_W / 2;  // reciprocal split for two narrow products
   localparam int MU_SHIFT = R_FRAC + RECIP_FRAC;  // mu = rnd(R x recip, 24)
   localparam int SQUARE_W = 2 * DATA_W;
-  localparam int RSUM_W = DATA_W + MU_W + 1;  // R - mu R
   localparam int TSUM_W = 2 * T_W + 1;  // T - mu T
-  localparam int FINAL_R_W = 18;  // R above the diagonal during the final size reduction
-  localparam int HIGH_W = FINAL_R_W - DATA_W;  // bits of those entries above the engine's word
+  localparam int LOOP_R_W = 18;  // R in the engines' arrays and the loop
+  localparam int FINAL_R_W = 20;  // R above the diagonal during the final size reduction
+  localparam int HIGH_W = FINAL_R_W - LOOP_R_W;  // bits of those entries above the engine's word
   localparam int FINAL_SUM_W = FINAL_R_W + MU_W + 1;
+  localparam int RSUM_W = LOOP_R_W + MU_W + 1;  // R - mu R in the loop
 
   typedef logic signed [DATA_W-1:0] word_t;
+  typedef logic signed [LOOP_R_W-1:0] lword_t;
+  typedef lword_t [DIM-1:0] lvec_t;
+  typedef lvec_t [DIM-1:0] lmat_t;  // [row][column]
   typedef logic signed [T_W-1:0] tint_t;
   typedef logic signed [MU_W-1:0] mu_t;
   typedef word_t [DIM-1:0] rvec_t;
@@ -62,7 +66,28 @@ package tgl_lll_pkg;
     return sum >>> MU_SHIFT;
   endfunction
 
-  // The same product of an 18-bit entry of the final size reduction
+  // The same product of an 18-bit entry of the loop
+  typedef struct packed {
+    logic signed [LOOP_R_W+RECIP_HALF_W:0] low;
+    logic signed [LOOP_R_W+RECIP_HALF_W:0] high;
+  } loop_product_t;
+
+  function automatic loop_product_t loop_mu_product(input lword_t value,
+                                                    input logic [RECIP_W-1:0] recip);
+    loop_product_t product;
+    product.low  = value * $signed({1'b0, recip[RECIP_HALF_W-1:0]});
+    product.high = value * $signed({1'b0, recip[RECIP_W-1:RECIP_HALF_W]});
+    return product;
+  endfunction
+
+  function automatic logic signed [WIDE_W-1:0] loop_mu_round(input loop_product_t product);
+    logic signed [WIDE_W-1:0] sum;
+    sum = (WIDE_W'(product.high) <<< RECIP_HALF_W) + WIDE_W'(product.low) +
+        (WIDE_W'(1) <<< (MU_SHIFT - 1));
+    return sum >>> MU_SHIFT;
+  endfunction
+
+  // The same product of a 20-bit entry of the final size reduction
   typedef struct packed {
     logic signed [FINAL_R_W+RECIP_HALF_W:0] low;
     logic signed [FINAL_R_W+RECIP_HALF_W:0] high;
@@ -92,8 +117,12 @@ package tgl_lll_pkg;
     return value <= WIDE_W'(32767) && value >= -WIDE_W'(32768);
   endfunction
 
+  function automatic logic fits_loop(input logic signed [WIDE_W-1:0] value);
+    return value <= WIDE_W'((1 << (LOOP_R_W - 1)) - 1) && value >= -WIDE_W'(1 << (LOOP_R_W - 1));
+  endfunction
+
   function automatic logic fits_final(input logic signed [WIDE_W-1:0] value);
-    return value <= WIDE_W'(131071) && value >= -WIDE_W'(131072);
+    return value <= WIDE_W'((1 << (FINAL_R_W - 1)) - 1) && value >= -WIDE_W'(1 << (FINAL_R_W - 1));
   endfunction
 
   function automatic logic fits_tint(input logic signed [WIDE_W-1:0] value);
@@ -111,8 +140,13 @@ package tgl_lll_pkg;
     return (value + (WIDE_W'(1) <<< (GIVENS_FRAC - 1))) >>> GIVENS_FRAC;
   endfunction
 
+  // A rounded cg or sg is held to 1.0, so a rotated diagonal never grows past its old value.
   function automatic word_t givens_round(input logic signed [WIDE_W-1:0] value);
-    return sat_word(givens_scale(value));
+    logic signed [WIDE_W-1:0] scaled;
+    scaled = givens_scale(value);
+    if (scaled > WIDE_W'(1 << GIVENS_FRAC)) return word_t'(1 << GIVENS_FRAC);
+    if (scaled < -WIDE_W'(1 << GIVENS_FRAC)) return word_t'(-(1 << GIVENS_FRAC));
+    return scaled[DATA_W-1:0];
   endfunction
 
 endpackage

@@ -184,13 +184,15 @@ package tgl_pkg;
   localparam int T_MAX = 127;
   localparam int MU_MAX = 127;
   localparam int RHO2_W = 32;  // a^2 + c^2 of S5.10 codes, fraction 20
-  localparam int RHO2_MIN = 1 << 10;
+  localparam int RHO2_MIN = 1 << 10;  // smaller a^2 + c^2 is taken times 2^RHO2_SCALE
+  localparam int RHO2_SCALE = 10;  // a and c times 2^(RHO2_SCALE / 2)
   localparam int INVSQRT_W = 24;  // 1/rho, U5.18
   localparam int INVSQRT_FRAC = 18;
   localparam int INVSQRT_ITER = 20;
   localparam int GIVENS_FRAC = 14;  // cg and sg, S1.14
   localparam int DEFAULT_SWAP_CAP = 16;
-  localparam int LLL_LAT_MAX = 546;  // last QR beat in to last reduced beat out, cap 16, 6(n-1)+26C+40
+  localparam int CLEANUP_SWAPS = 16;  // a clean-up for every 16 swaps of the cap, at least one
+  localparam int LLL_LAT_MAX = 546;  // last QR beat in to last reduced beat out, cap 16
 
   // CONSUMER CACHE RECORDS
   typedef struct packed {
