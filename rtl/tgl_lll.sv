@@ -36,11 +36,11 @@ module tgl_lll
   logic [ENGINES-1:0] final_degenerate;
   logic [ENGINES-1:0] group_we;
   logic [DIM_W-1:0] group_j;
-  rmat_t group_r;
+  lmat_t group_r;
   tmat_t group_t;
   tvec_t group_tinv_row;
   logic [ENGINES-1:0][COUNT_W-1:0] engine_n;
-  rmat_t [ENGINES-1:0] engine_r;
+  lmat_t [ENGINES-1:0] engine_r;
   tmat_t [ENGINES-1:0] engine_t;
   tmat_t [ENGINES-1:0] engine_tinv;
   recip_vec_t [ENGINES-1:0] engine_recip;

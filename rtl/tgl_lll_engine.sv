@@ -26,11 +26,11 @@ module tgl_lll_engine
     input  logic                      final_degenerate,
     input  logic                      group_we,
     input  logic        [  DIM_W-1:0] group_j,
-    input  rmat_t                     group_r,
+    input  lmat_t                     group_r,
     input  tmat_t                     group_t,
     input  tvec_t                     group_tinv_row,
     output logic        [COUNT_W-1:0] n,
-    output rmat_t                     r_mat,
+    output lmat_t                     r_mat,
     output tmat_t                     t_mat,
     output tmat_t                     tinv_mat,
     output recip_vec_t                recip
@@ -46,7 +46,8 @@ module tgl_lll_engine
     ENGINE_LOOP   = 3'd2,
     ENGINE_FINAL  = 3'd3,
     ENGINE_DRAIN  = 3'd4,
-    ENGINE_UNLOAD = 3'd5
+    ENGINE_UNLOAD = 3'd5,
+    ENGINE_CLEAN  = 3'd6
   } engine_state_e;
 
   engine_state_e state;
@@ -62,6 +63,12 @@ module tgl_lll_engine
   logic loop_done;
   logic qrot_busy;
   lll_status_t loop_status;
+  logic clean;
+  logic clean_end;
+  logic clean_overflow;
+  logic clean_dropped;  // a group of a clean-up was not made
+  logic clean_degenerate;
+  logic mark_error;
 
   // LOAD
   assign in_ready = load_open;
@@ -70,6 +77,35 @@ module tgl_lll_engine
 
   always_ff @(posedge clk) begin
     if (first_beat) hdr <= in_hdr;
+  end
+
+  // BEAT REGISTER
+  // Beats reach the core and the Q store a cycle after they are taken, to keep the decode and the wire
+  // from the ports off the blocks' own input paths. The loop reads R no earlier than a cycle after
+  // loop_start, and the Q rotation reads its rows no earlier than two cycles after the last beat.
+  logic beat_take;
+  logic beat_first;
+  logic beat_q_we;
+  prep_kind_e beat_kind;
+  logic [3:0] beat_index;
+  logic [PREP_W-1:0] beat_data;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      beat_take  <= 1'b0;
+      beat_first <= 1'b0;
+      beat_q_we  <= 1'b0;
+    end else begin
+      beat_take  <= take;
+      beat_first <= first_beat;
+      beat_q_we  <= take && in_kind == PREP_QROW;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_kind  <= in_kind;
+    beat_index <= in_index;
+    beat_data  <= in_data;
   end
 
   assign n = (hdr.layers > LAYER_W'(MAX_LAYERS)) ? COUNT_W'(DIM) : COUNT_W'({hdr.layers, 1'b0});
@@ -92,8 +128,12 @@ module tgl_lll_engine
           if (loop_done) begin
             state <= ENGINE_FINAL;
             final_start <= 1'b1;
+          end else if (clean) begin
+            state <= ENGINE_CLEAN;
+            final_start <= 1'b1;
           end
         end
+        ENGINE_CLEAN: if (clean_end) state <= ENGINE_LOOP;
         ENGINE_FINAL: begin
           if (final_done && !final_start) begin
             state <= (!load_open && !qrot_busy) ? ENGINE_UNLOAD : ENGINE_DRAIN;
@@ -111,6 +151,30 @@ module tgl_lll_engine
     end
   end
 
+  // CLEAN-UP
+  // The end of a clean-up goes to the core from a flop, and the engine stays in its clean-up state
+  // until then, so the core has dropped clean when the loop state looks at it again.
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clean_end        <= 1'b0;
+      clean_dropped    <= 1'b0;
+      clean_degenerate <= 1'b0;
+    end else begin
+      clean_end <= state == ENGINE_CLEAN && final_done && !final_start && !clean_end;
+      if (first_beat) begin
+        clean_dropped    <= 1'b0;
+        clean_degenerate <= 1'b0;
+      end else if (clean_end) begin
+        if (clean_overflow) clean_dropped <= 1'b1;
+        if (final_degenerate) clean_degenerate <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ENGINE_CLEAN && final_done) clean_overflow <= final_overflow;
+  end
+
   // CORE
   // The state arrays stay in one module with the swap loop and the unload multiplexer, so that their
   // widest buses never cross the edge of a block.
@@ -125,16 +189,20 @@ module tgl_lll_engine
   tgl_lll_core u_core (
       .clk           (clk),
       .reset         (reset),
-      .take          (take),
-      .first_beat    (first_beat),
-      .in_kind       (in_kind),
-      .in_index      (in_index),
-      .in_data       (in_data[DIM*RECIP_W-1:0]),
+      .take          (beat_take),
+      .first_beat    (beat_first),
+      .in_kind       (beat_kind),
+      .in_index      (beat_index),
+      .in_data       (beat_data[DIM*RECIP_W-1:0]),
       .loop_start    (loop_start),
       .n             (n),
       .cap           (hdr.swap_cap),
       .done          (loop_done),
       .status        (loop_status),
+      .clean         (clean),
+      .clean_end     (clean_end),
+      .clean_overflow(clean_overflow),
+      .mark_error    (mark_error),
       .log_valid     (log_valid),
       .log_ready     (log_ready),
       .log_k         (log_k),
@@ -160,7 +228,7 @@ module tgl_lll_engine
   qrow_t q_in;
 
   always_comb begin
-    for (int col = 0; col < Q_COLS; col++) q_in[col] = in_data[DATA_W*col+:DATA_W];
+    for (int col = 0; col < Q_COLS; col++) q_in[col] = beat_data[DATA_W*col+:DATA_W];
   end
 
   // The Q rows are a unit of their own beside the rotation, to keep each under the size that is laid
@@ -178,7 +246,7 @@ module tgl_lll_engine
   tgl_lll_qrot u_qrot (
       .clk          (clk),
       .reset        (reset),
-      .clear        (first_beat),
+      .clear        (beat_first),
       .loaded       (!load_open),
       .log_valid    (log_valid),
       .log_ready    (log_ready),
@@ -199,8 +267,8 @@ module tgl_lll_engine
 
   tgl_lll_qstore u_qstore (
       .clk          (clk),
-      .q_we         (take && in_kind == PREP_QROW),
-      .q_row        (in_index),
+      .q_we         (beat_q_we),
+      .q_row        (beat_index),
       .q_data       (q_in),
       .apply_valid  (apply_valid),
       .apply_k      (apply_k),
@@ -265,17 +333,18 @@ module tgl_lll_engine
     end
   end
 
-  // A dropped final group leaves the context short of size reduction, so it is marked in error as a
-  // framing error of its matrix is.
+  // A group dropped in a clean-up or in the final size reduction leaves R short of size reduction,
+  // and a saturated d leaves the displacement wrong, so the context is marked in error as a framing
+  // error of its matrix is.
   always_comb begin
     unload_hdr = hdr;
-    unload_hdr.error = hdr.error || final_overflow;
+    unload_hdr.error = hdr.error || final_overflow || clean_dropped || mark_error;
   end
 
   always_comb begin
     status = loop_status;
-    status.overflow = loop_status.overflow || final_overflow;
-    status.degenerate = loop_status.degenerate || final_degenerate;
+    status.overflow = loop_status.overflow || final_overflow || clean_dropped;
+    status.degenerate = loop_status.degenerate || final_degenerate || clean_degenerate;
   end
 
   // OUTPUT REGISTER

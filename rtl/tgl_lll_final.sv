@@ -7,7 +7,7 @@ module tgl_lll_final
     input  logic                                  reset,
     input  logic       [ENGINES-1:0]              start,
     input  logic       [ENGINES-1:0][COUNT_W-1:0] n,
-    input  rmat_t      [ENGINES-1:0]              r,
+    input  lmat_t      [ENGINES-1:0]              r,
     input  tmat_t      [ENGINES-1:0]              t,
     input  tmat_t      [ENGINES-1:0]              tinv,
     input  recip_vec_t [ENGINES-1:0]              recip,
@@ -16,7 +16,7 @@ module tgl_lll_final
     output logic       [ENGINES-1:0]              degenerate,
     output logic       [ENGINES-1:0]              group_we,
     output logic       [  DIM_W-1:0]              group_j,
-    output rmat_t                                 group_r,        // rows up to j, columns above j
+    output lmat_t                                 group_r,        // rows up to j, columns above j
     output tmat_t                                 group_t,        // columns above j
     output tvec_t                                 group_tinv_row  // row j
 );
@@ -256,7 +256,7 @@ module tgl_lll_final
   end
 
   // RANGE CHECKS AND TINV ROW
-  // Rows above j keep 18 bits, and row j must be back in 16 once the group is made. The rows below
+  // Rows above j keep 20 bits, and row j must be back in 16 once the group is made. The rows below
   // j are not checked, because a dropped group can leave them wider than 16 bits.
   logic range_over;
   tacc_t tinv_sum[DIM];
@@ -301,7 +301,7 @@ module tgl_lll_final
     end
     for (int row = 0; row < DIM; row++) begin
       for (int col = 0; col < DIM; col++) begin
-        group_r[row][col] = row < col ? f4_r_new[row][col][DATA_W-1:0] : '0;
+        group_r[row][col] = row < col ? f4_r_new[row][col][LOOP_R_W-1:0] : '0;
         group_t[row][col] = f4_t_new[row][col][T_W-1:0];
       end
     end
@@ -311,8 +311,9 @@ module tgl_lll_final
   assign group_j = f4_j;
 
   // HIGH BITS OF R
-  // The engines hold the low 16 bits of R. Bits 17 and 16 of every entry above the diagonal are kept
-  // here, taken from the sign of the engine's word at the start and written with every group.
+  // The engines hold the low 18 bits of R. Bits 19 and 18 of every entry above the diagonal are kept
+  // here, taken from the sign of the engine's word at each start and written with every group. A
+  // clean-up starts the unit again within the same context, so nothing here outlives a start.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_high
     for (genvar row = 0; row < DIM; row++) begin : g_row
       for (genvar col = 0; col < DIM; col++) begin : g_col
@@ -321,10 +322,10 @@ module tgl_lll_final
 
           always_ff @(posedge clk) begin
             if (start[engine]) begin
-              high <= {HIGH_W{r[engine][row][col][DATA_W-1]}};
+              high <= {HIGH_W{r[engine][row][col][LOOP_R_W-1]}};
             end else if (group_we[engine] && row <= int'(group_j) && col > int'(group_j) &&
                          col < int'(n[engine])) begin
-              high <= f4_r_new[row][col][FINAL_R_W-1:DATA_W];
+              high <= f4_r_new[row][col][FINAL_R_W-1:LOOP_R_W];
             end
           end
 
