@@ -2,6 +2,7 @@ rtl/tgl_ram_sp_check.sv
 rtl/tgl_fifo_check.sv
 rtl/tgl_ingress_check.sv
 rtl/tgl_qrd_check.sv
+rtl/tgl_lll_clean_check.sv
 rtl/tgl_lll_check.sv
 rtl/tgl_bounds_check.sv
 rtl/tgl_ctx_check.sv

@@ -1,4 +1,4 @@
-// Stream, order, range and latency checks of the lattice reduction unit, bound into every instance.
+// Stream, order, range, clean-up and latency checks of the lattice reduction unit.
 module tgl_lll_check
   import tgl_pkg::*;
   import tgl_lll_pkg::*;
@@ -51,7 +51,24 @@ module tgl_lll_check
     input mat_hdr_t    [ENGINES-1:0]                  engine_held_hdr,
     input lll_status_t [ENGINES-1:0]                  engine_status,
     input logic        [ENGINES-1:0][     PREP_W-1:0] engine_data,
-    input logic                                       out_turn
+    input logic                                       out_turn,
+    input logic        [ENGINES-1:0]                  loop_start,
+    input logic        [ENGINES-1:0]                  loop_done,
+    input logic        [ENGINES-1:0]                  clean,
+    input logic        [ENGINES-1:0]                  clean_end,
+    input logic        [ENGINES-1:0]                  clean_overflow,
+    input logic        [ENGINES-1:0]                  size_over,        // size reduction overflows
+    input logic        [ENGINES-1:0]                  swap_over,        // rotation overflows
+    input logic        [ENGINES-1:0]                  swap_due,
+    input logic        [ENGINES-1:0]                  swap_start,
+    input logic        [ENGINES-1:0]                  lovasz_test,      // with a nonzero b
+    input lword_t      [ENGINES-1:0]                  due_a,            // R[k-1][k] under test
+    input word_t       [ENGINES-1:0]                  due_c,            // R[k][k]
+    input lll_status_t [ENGINES-1:0]                  loop_status,
+    input logic        [ENGINES-1:0][      DIM_W-1:0] swap_k,
+    input word_t       [ENGINES-1:0]                  swap_cg,
+    input word_t       [ENGINES-1:0]                  swap_sg,
+    input rvec_t       [ENGINES-1:0]                  engine_d
 );
 
   localparam int LEVELS = MAX_LEVELS;
@@ -133,11 +150,11 @@ module tgl_lll_check
   end
 
   // R IN THE FINAL SIZE REDUCTION
-  // The final size reduction takes the high bits of each entry above the diagonal from the sign of
-  // the engine's word at its start and rewrites them with every group it makes. Until it ends, the
-  // engine's words may therefore change only at the write of one of its groups. Row j is back in 16
-  // bits after its group is made, and without OVERFLOW every entry is in 16 bits at the end, so the
-  // engine's words give R.
+  // The final unit takes the high bits of each entry above the diagonal from the sign of the engine's
+  // 18-bit word at every start, clean-up or final, and rewrites them with every group it makes. Until
+  // the run ends, the engine's words may therefore change only at the write of one of its groups. Row j
+  // is back in 16 bits after its group is made, and no lower group changes it, so every entry above
+  // the diagonal is in 16 bits at the end of a run that made all of its groups.
   function automatic logic rows_fit(input final_mat_t r, input int first, input int last,
                                     input int n);
     for (int row = first; row <= last; row++) begin
@@ -148,14 +165,16 @@ module tgl_lll_check
     return 1'b1;
   endfunction
 
+  logic [ENGINES-1:0] run_dropped;  // a group of the current run was not made
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_final_r
-    rmat_t engine_r;  // the engine's own words
+    lmat_t engine_r;  // the engine's own words
     logic  in_final;
 
     always_comb begin
       for (int row = 0; row < LEVELS; row++) begin
         for (int col = 0; col < LEVELS; col++) begin
-          engine_r[row][col] = final_r[engine][row][col][DATA_W-1:0];
+          engine_r[row][col] = final_r[engine][row][col][LOOP_R_W-1:0];
         end
       end
     end
@@ -168,7 +187,7 @@ module tgl_lll_check
 
     // Checked from flops rather than as a concurrent property, whose form the coverage simulator failed
     // on every context of engine 1 while the simulator passed it.
-    rmat_t engine_r_held;
+    lmat_t engine_r_held;
     logic  hold_due;
 
     always_ff @(posedge clk) begin
@@ -180,21 +199,29 @@ module tgl_lll_check
 
     always_ff @(posedge clk) begin
       if (!reset && hold_due && engine_r != engine_r_held) begin
-        $error("engine %0d R changed in its final size reduction without a group write", engine);
+        $error("engine %0d R changed in a run of the final unit without a group write", engine);
       end
     end
+
+    assert property (@(posedge clk) disable iff (reset)
+        in_final |-> !reduce_we[engine] && !swap_we[engine])
+    else $error("engine %0d loop wrote its arrays in a run of the final unit", engine);
 
     assert property (@(posedge clk) disable iff (reset) group_we[engine] |=> rows_fit(
         final_r[engine], int'($past(group_j)), int'($past(group_j)), int'(engine_n[engine])
     ))
     else $error("engine %0d row %0d leaves 16 bits after its group", engine, $past(group_j));
 
+    assert property (@(posedge clk) disable iff (reset)
+        final_done[engine] && !in_final |-> final_overflow[engine] == run_dropped[engine])
+    else $error("engine %0d final unit overflow differs from its dropped groups", engine);
+
     assert property (@(posedge clk) disable iff (reset) $rose(
         final_done[engine]
-    ) && !final_overflow[engine] |-> rows_fit(
+    ) && !run_dropped[engine] |-> rows_fit(
         final_r[engine], 0, LEVELS - 1, int'(engine_n[engine])
     ))
-    else $error("engine %0d R leaves 16 bits at the end without OVERFLOW", engine);
+    else $error("engine %0d R leaves 16 bits at the end of a run that made every group", engine);
   end
 
   // The shared final size reduction commits one group at a time.
@@ -368,8 +395,8 @@ module tgl_lll_check
   assert property (@(posedge clk) disable iff (reset) out_valid |-> order_count > 0)
   else $error("reduction output beat with no context inside");
 
-  // The error bit may only be added, and only to a context whose final size reduction dropped a group,
-  // which the engine checks below.
+  // The error bit may only be added, and only to a context with OVERFLOW, which each engine's checker
+  // ties to its causes.
   function automatic mat_hdr_t without_error(input mat_hdr_t hdr);
     mat_hdr_t masked;
 
@@ -386,15 +413,57 @@ module tgl_lll_check
       (out_hdr.error && !order_hdr[order_head].error -> out_status.overflow))
   else $error("context left out of order or with a changed header");
 
-  // ERROR MARK
-  // An engine loads its output register with the held header, its error bit raised while its final
-  // size reduction shows a dropped group.
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_error_mark
-    assert property (@(posedge clk) disable iff (reset)
-        engine_take[engine] |=> engine_hdr[engine].error == $past(
-        engine_held_hdr[engine].error || final_overflow[engine]
-    ))
-    else $error("engine %0d header error bit is not its matrix's or its dropped group's", engine);
+  // CLEAN-UPS AND SWAPS
+  logic [ENGINES-1:0] beat_dropped;  // flags of the context in each output register
+  logic [ENGINES-1:0] beat_limit;
+  logic [ENGINES-1:0] clean_rise;
+  logic [ENGINES-1:0] scaled_swap;
+  logic [ENGINES-1:0] d_saturates;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_clean
+    tgl_lll_clean_check #(
+        .ENGINE(engine)
+    ) u_clean_check (
+        .clk           (clk),
+        .reset         (reset),
+        .loop_start    (loop_start[engine]),
+        .loop_done     (loop_done[engine]),
+        .clean         (clean[engine]),
+        .clean_end     (clean_end[engine]),
+        .clean_overflow(clean_overflow[engine]),
+        .size_over     (size_over[engine]),
+        .swap_over     (swap_over[engine]),
+        .swap_due      (swap_due[engine]),
+        .swap_start    (swap_start[engine]),
+        .lovasz_test   (lovasz_test[engine]),
+        .due_a         (due_a[engine]),
+        .due_c         (due_c[engine]),
+        .swaps         (loop_status[engine].swaps),
+        .cap           (engine_held_hdr[engine].swap_cap),
+        .sigma2        (engine_held_hdr[engine].sigma2),
+        .held_error    (engine_held_hdr[engine].error),
+        .reduce_we     (reduce_we[engine]),
+        .swap_we       (swap_we[engine]),
+        .recip_we      (recip_we[engine]),
+        .swap_k        (swap_k[engine]),
+        .swap_cg       (swap_cg[engine]),
+        .swap_sg       (swap_sg[engine]),
+        .d             (engine_d[engine]),
+        .r             (final_r[engine]),
+        .final_start   (final_start[engine]),
+        .final_done    (final_done[engine]),
+        .final_resolve (final_resolve[engine]),
+        .group_we      (group_we[engine]),
+        .take          (engine_take[engine]),
+        .out_error     (engine_hdr[engine].error),
+        .out_overflow  (engine_status[engine].overflow),
+        .run_dropped   (run_dropped[engine]),
+        .beat_dropped  (beat_dropped[engine]),
+        .beat_limit    (beat_limit[engine]),
+        .clean_rise    (clean_rise[engine]),
+        .scaled_swap   (scaled_swap[engine]),
+        .d_saturates   (d_saturates[engine])
+    );
   end
 
   // RESULT RANGES
@@ -431,10 +500,10 @@ module tgl_lll_check
   else $error("status swaps %0d against cap %0d", out_status.swaps, out_hdr.swap_cap);
 
   // SIZE AND LOVASZ CONDITIONS
-  // The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz
-  // condition. DEGENERATE excuses both only with sigma^2 = 0, because only then can the basis be
-  // singular. The size tolerance is R[j][j] / 2 + 2^-9 R[j][j] + 2 codes, and Lovasz takes
-  // 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8, which is scaled by 64 below.
+  // CAP excuses the Lovasz condition, and the size condition only when a group was not made.
+  // With sigma^2 = 0 in the context's header the basis can be singular, and DEGENERATE or OVERFLOW then
+  // excuses both. Above 0, OVERFLOW excuses neither. The size tolerance is R[j][j] / 2 + 2^-6 R[j][j] + 2
+  // codes, and Lovasz takes 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8, which is scaled by 64 below.
   logic signed [DATA_W-1:0] r_out[LEVELS][LEVELS];  // [row][column]
 
   always_ff @(posedge clk) begin
@@ -457,7 +526,7 @@ module tgl_lll_check
       for (int row = 0; row < col; row++) begin
         entry = r_entry(last_column, row, col);
         diagonal = r_entry(last_column, row, row);
-        if (512 * (entry < 0 ? -entry : entry) > 257 * diagonal + 1024) return 1'b0;
+        if (64 * (entry < 0 ? -entry : entry) > 33 * diagonal + 128) return 1'b0;
       end
     end
     return 1'b1;
@@ -480,11 +549,15 @@ module tgl_lll_check
     return layers > MAX_LAYERS ? LEVELS : 2 * layers;
   endfunction
 
-  // A basis whose reduction needs T or T^-1 entries beyond 127, |mu| above 127 or loop words
-  // beyond 16 bits ends with OVERFLOW and breaks the conditions, a known issue. With the plusarg
+  // A basis that reaches a limit of the formats (a multiplier or a T or Tinv entry beyond 127, or more
+  // clean-ups than its cap gives) ends with OVERFLOW and breaks a condition. With the plusarg
   // +lll_word_limits a condition that such a context breaks without its excuse is noted and counted
-  // instead of failed, so that the tests that build these bases keep every other check.
+  // instead of failed, so that the tests that build these bases keep every other check. A context
+  // reaches a limit when a group is not made or its loop ends on a word limit. A saturated d alone is
+  // not one, because it leaves both conditions to hold.
   logic last_column;
+  logic out_dropped;
+  logic out_limit;
   logic singular;
   logic size_excused;
   logic lovasz_excused;
@@ -501,20 +574,23 @@ module tgl_lll_check
 
   assign last_column = out_valid && out_ready && out_kind == PREP_RCOL &&
       int'(out_index) == LEVELS - 1;
-  assign singular = out_status.degenerate && out_hdr.sigma2 == '0;
-  assign size_excused = singular;
+  assign out_dropped = beat_dropped[out_turn];
+  assign out_limit = beat_limit[out_turn];
+  assign singular = (out_status.degenerate || out_status.overflow) && out_hdr.sigma2 == '0;
+  assign size_excused = singular || out_status.cap_reached && out_dropped;
   assign lovasz_excused = out_status.cap_reached || singular;
-  assign known_issue = word_limits && out_status.overflow;
+  assign known_issue = word_limits && out_limit;
 
   function automatic string context_text();
     return $sformatf(
-        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d)",
+        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d, group dropped %0b)",
         contexts_out,
         out_status.swaps,
         out_status.cap_reached,
         out_status.overflow,
         out_status.degenerate,
-        out_hdr.sigma2
+        out_hdr.sigma2,
+        out_dropped
     );
   endfunction
 
@@ -560,7 +636,7 @@ module tgl_lll_check
   final begin
     if (word_limits)
       $display(
-          "tgl_lll_check: %0d contexts noted with a broken condition under OVERFLOW (+lll_word_limits)",
+          "tgl_lll_check: %0d contexts noted with a broken condition at a format limit (+lll_word_limits)",
           contexts_noted
       );
   end
@@ -595,6 +671,10 @@ module tgl_lll_check
   cover property (@(posedge clk) out_valid && out_last && out_status.degenerate);
   cover property (@(posedge clk) disable iff (reset) out_valid && out_ready && out_last && latency_clean);
   cover property (@(posedge clk) out_valid && out_last && out_status.cap_reached && out_status.degenerate);
+  cover property (@(posedge clk) disable iff (reset) |clean_rise);
+  cover property (@(posedge clk) disable iff (reset) |(clean_end & clean_overflow));
+  cover property (@(posedge clk) disable iff (reset) |scaled_swap);
+  cover property (@(posedge clk) disable iff (reset) |d_saturates);
 
 endmodule
 
@@ -650,5 +730,38 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .engine_held_hdr({g_engine[1].u_engine.hdr, g_engine[0].u_engine.hdr}),
     .engine_status({out_status[1], out_status[0]}),
     .engine_data({out_data[1], out_data[0]}),
-    .out_turn(out_turn)
+    .out_turn(out_turn),
+    .loop_start({g_engine[1].u_engine.loop_start, g_engine[0].u_engine.loop_start}),
+    .loop_done({g_engine[1].u_engine.loop_done, g_engine[0].u_engine.loop_done}),
+    .clean({g_engine[1].u_engine.clean, g_engine[0].u_engine.clean}),
+    .clean_end({g_engine[1].u_engine.clean_end, g_engine[0].u_engine.clean_end}),
+    .clean_overflow({g_engine[1].u_engine.clean_overflow, g_engine[0].u_engine.clean_overflow}),
+    .size_over({
+      g_engine[1].u_engine.u_core.u_loop.size_over, g_engine[0].u_engine.u_core.u_loop.size_over
+    }),
+    .swap_over({
+      g_engine[1].u_engine.u_core.u_loop.swap_abort, g_engine[0].u_engine.u_core.u_loop.swap_abort
+    }),
+    .swap_due({
+      g_engine[1].u_engine.u_core.u_loop.swap_due, g_engine[0].u_engine.u_core.u_loop.swap_due
+    }),
+    .swap_start({
+      g_engine[1].u_engine.u_core.u_loop.swap_start, g_engine[0].u_engine.u_core.u_loop.swap_start
+    }),
+    .lovasz_test({
+      g_engine[1].u_engine.u_core.u_loop.s5_valid && !g_engine[1].u_engine.u_core.u_loop.size_over &&
+          g_engine[1].u_engine.u_core.u_loop.s5_b3 != '0,
+      g_engine[0].u_engine.u_core.u_loop.s5_valid && !g_engine[0].u_engine.u_core.u_loop.size_over &&
+          g_engine[0].u_engine.u_core.u_loop.s5_b3 != '0
+    }),
+    .due_a({
+      g_engine[1].u_engine.u_core.u_loop.s5_r_col[g_engine[1].u_engine.u_core.u_loop.s5_k-1'b1],
+      g_engine[0].u_engine.u_core.u_loop.s5_r_col[g_engine[0].u_engine.u_core.u_loop.s5_k-1'b1]
+    }),
+    .due_c({g_engine[1].u_engine.u_core.u_loop.s5_c, g_engine[0].u_engine.u_core.u_loop.s5_c}),
+    .loop_status({g_engine[1].u_engine.loop_status, g_engine[0].u_engine.loop_status}),
+    .swap_k({g_engine[1].u_engine.u_core.swap_k, g_engine[0].u_engine.u_core.swap_k}),
+    .swap_cg({g_engine[1].u_engine.log_cg, g_engine[0].u_engine.log_cg}),
+    .swap_sg({g_engine[1].u_engine.log_sg, g_engine[0].u_engine.log_sg}),
+    .engine_d({g_engine[1].u_engine.u_core.d, g_engine[0].u_engine.u_core.d})
 );
