@@ -7,6 +7,7 @@
 # uses this plan.
 set ::lll_dim 16
 set ::lll_word_width 16
+set ::lll_r_width 18
 set ::lll_t_width 8
 set ::lll_recip_width 24
 
@@ -21,10 +22,10 @@ proc lll_bits {bus low width} {
 
 # The words of one row of R with the buses that write that row
 proc lll_r_row {row} {
-  set row_width [expr {$::lll_dim * $::lll_word_width}]
+  set row_width [expr {$::lll_dim * $::lll_r_width}]
   set bits [lll_bits r [expr {$row * $row_width}] $row_width]
   foreach bus {reduce_r_col swap_r_left swap_r_right} {
-    lappend bits {*}[lll_bits $bus [expr {$row * $::lll_word_width}] $::lll_word_width]
+    lappend bits {*}[lll_bits $bus [expr {$row * $::lll_r_width}] $::lll_r_width]
   }
   return $bits
 }
@@ -60,13 +61,13 @@ proc lll_loop_groups {edge} {
       for {set row 0} {$row < $half} {incr row} {
         lappend groups [lll_r_row $row]
       }
-      lappend groups [lll_bits swap_r_upper 0 [expr {$::lll_dim * $::lll_word_width}]]
+      lappend groups [lll_bits swap_r_upper 0 [expr {$::lll_dim * $::lll_r_width}]]
     }
     right {
       for {set row $half} {$row < $::lll_dim} {incr row} {
         lappend groups [lll_r_row $row]
       }
-      lappend groups [lll_bits swap_r_lower 0 [expr {$::lll_dim * $::lll_word_width}]]
+      lappend groups [lll_bits swap_r_lower 0 [expr {$::lll_dim * $::lll_r_width}]]
     }
     top {
       for {set row 0} {$row < $::lll_dim} {incr row} {

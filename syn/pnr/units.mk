@@ -413,22 +413,23 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
 # the Givens rotation, both take the engine's active-high reset, which the reset bench asserts. Their
-# matrix ports set the die rather than their cells. The loop has about 11,000 ports, which need a
-# perimeter about 1.45 times that of a die at 40 % utilization, so its utilization is lowered by the
-# square of that ratio. The final reduction has about 23,500 ports. As a block it keeps M4 and M5,
+# matrix ports set the die rather than their cells. The loop has about 11,700 ports, which need a
+# perimeter about 1.54 times that of a die at 40 % utilization, so its utilization is lowered by the
+# square of that ratio. The final reduction has about 25,000 ports. As a block it keeps M4 and M5,
 # where its pins take every track of every edge (PNR_PIN_TRACKS), and that perimeter needs about 20 %
 # utilization.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
-# the status and every valid of the size reduction, swap and reciprocal pipelines, so done, status
-# and the four write and log strobes are known. Their words are held from the last use.
+# the status, the error mark and every valid of the size reduction, swap and reciprocal pipelines, so
+# done, clean, status, mark_error and the four write and log strobes are known. Their words are held
+# from the last use.
 PNR_TOP_lll_loop := tgl_lll_loop
 PNR_PARAMS_lll_loop :=
-PNR_UTIL_lll_loop := 18
+PNR_UTIL_lll_loop := 17
 PNR_MACROS_lll_loop :=
 PNR_RESET_PORTS_lll_loop := reset=1
-PNR_RESET_OUTPUTS_lll_loop := done status reduce_we swap_we recip_we log_valid
+PNR_RESET_OUTPUTS_lll_loop := done clean status mark_error reduce_we swap_we recip_we log_valid
 PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_tinv_row \
   swap_we=swap_k,swap_r_left,swap_r_right,swap_r_upper,swap_r_lower,swap_t_left,swap_t_right,swap_tinv_upper,swap_tinv_lower,swap_d_upper,swap_d_lower \
   recip_we=recip_k,recip_upper,recip_lower log_valid=log_k,log_cg,log_sg
@@ -471,9 +472,10 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 
 # Core of the reduction engine, the R, T and inverse T arrays, reciprocals and displacement with their
 # load, write-back and unload multiplexer, and the swap loop, all flat. The reset clears the loop, so
-# done, status and the log strobe are known. Its 16,344 ports set the die as for the final size
-# reduction, so it keeps M4 and M5 for its pins at every track and 20 % utilization. The pin placer
-# puts each pin beside the flops it reaches, and the engine's ports then face those pins.
+# done, clean, status, mark_error and the log strobe are known. Its 17,372 ports set the die as for
+# the final size reduction, so it keeps M4 and M5 for its pins at every track and 20 % utilization.
+# The pin placer puts each pin beside the flops it reaches, and the engine's ports then face those
+# pins.
 PNR_UNITS += lll_core
 
 PNR_TOP_lll_core := tgl_lll_core
@@ -481,7 +483,7 @@ PNR_PARAMS_lll_core :=
 PNR_UTIL_lll_core := 20
 PNR_MACROS_lll_core :=
 PNR_RESET_PORTS_lll_core := reset=1
-PNR_RESET_OUTPUTS_lll_core := done status log_valid
+PNR_RESET_OUTPUTS_lll_core := done clean status mark_error log_valid
 PNR_RESET_WHEN_lll_core := log_valid=log_k,log_cg,log_sg
 PNR_PIN_TRACKS_lll_core := 1
 PNR_HOLD_MARGIN_lll_core := 20
