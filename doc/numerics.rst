@@ -140,13 +140,13 @@ Swap of columns ``k-1`` and ``k``
 
     1. ``rho2 = a^2 + c^2`` (fraction 20). When ``rho2 < 2^10``, ``a`` and ``c`` are taken times ``2^5`` and ``rho2`` times ``2^10`` in steps 2 and 3, so the inverse square root always sees at least ``2^10``.
     2. ``w = invsqrt(rho2)``, U5.18 in 24 bits.
-    3. ``cg = sat(rnd(a * w, 14), 16)`` and ``sg = sat(rnd(c * w, 14), 16)``, S1.14.
+    3. ``cg = rnd(a * w, 14)`` and ``sg = rnd(c * w, 14)``, S1.14, each clamped to ``[-2^14, 2^14]``. The clamp keeps a diagonal at the top of S5.10 from rounding past it in step 5.
     4. Columns ``k-1`` and ``k`` of ``R`` and of ``T`` are exchanged, and rows ``k-1`` and ``k`` of ``Tinv``.
     5. Rows ``k-1`` and ``k`` are rotated. For every pair ``(x, y)`` of row ``k-1`` and row ``k`` entries in the same column, ``x' = rnd(cg x + sg y, 14)`` and ``y' = rnd(sg x - cg y, 14)``. This applies to the ``R`` columns ``k-1 .. n-1`` and, with ``sat(..., 16)`` on both results, to all 32 columns of ``Q`` and to ``d`` (``x = d[k-1]``, ``y = d[k]``).
     6. ``R[k][k-1]`` is set to 0.
     7. ``recip_(k-1)`` and ``recip_k`` are recomputed from the new diagonal.
 
-    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative, and the two new diagonal entries are below ``b`` but for the rounding. A swap overflows when a rotated ``R`` entry leaves 18 bits or a new diagonal entry leaves 16 bits. Such a swap is not made. The original ``a`` and ``c`` lie within 16 bits, because ``R[k-1][k]`` has just been size reduced by a nonzero ``b`` (a swap is never due when ``b = 0``).
+    The rotation is a reflection, so the new ``R[k][k]`` is ``sg b`` rounded and not negative, and the two new diagonal entries are at most ``b``. A swap overflows when a rotated ``R`` entry leaves 18 bits or a new diagonal entry leaves 16 bits, which the clamp of step 3 leaves to rotated entries above the diagonal. Such a swap is not made. The original ``a`` and ``c`` lie within 16 bits, because ``R[k-1][k]`` has just been size reduced by a nonzero ``b`` (a swap is never due when ``b = 0``).
 
     A swap whose rotation saturates ``d`` is made. It sets OVERFLOW, and the context is marked in error (see Status), because its displacement is no longer that of the basis.
 
@@ -187,17 +187,23 @@ Outputs
     ``R``, ``Q``, ``d``, ``recip``, ``T``, ``Tinv`` and the status. ``T Tinv = I`` holds exactly and ``det T = +-1`` after every step, because every update is an exact elementary integer operation applied to both.
 
 Limits of the formats
-    The context holds ``T`` and ``Tinv`` in S7.0. A basis whose reduction needs a multiplier above 127, or a ``T`` or ``Tinv`` entry outside ``[-127, 127]``, even after a clean-up, ends with OVERFLOW and breaks a condition. Such a basis has a weak column nearly parallel to a strong one, so that the size condition itself asks for a multiplier near the ratio of their norms (``channel.overflow_channel`` of the model builds one). A context that needs more clean-ups than its cap gives ends the same way. We found neither among the random channels of ``make lll-survey``.
+    The words above are those of the context and of the datapath, and a few bases need more than they hold. Such a basis ends with OVERFLOW, even after its clean-ups, and breaks a condition:
+
+    * a multiplier above 127, or a ``T`` or ``Tinv`` entry outside ``[-127, 127]``, which a basis with a weak column nearly parallel to a strong one needs (``channel.overflow_channel`` of the model builds one), as does a channel built as a product with a unimodular matrix of large entries;
+    * an entry above the diagonal that a clean-up or the final size reduction would take past 20 bits;
+    * a loop that needs more clean-ups than its cap gives.
+
+    At the default cap of 16, ``make lll-survey`` found none of these among its random populations. At a cap of 255 it found a few, and the figures are in the README.
 
 Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made. The reciprocal of a diagonal near the top of S5.10 holds about 10 significant bits, and a group can start from an entry up to 16 times its diagonal, so ``mu`` can round to the integer beside the nearest one within ``2^-6 R[j][j]``;
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set or the basis is singular;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``, and the basis counts as singular only when DEGENERATE is set and ``sigma^2 = 0``, because the extended channel has linearly independent columns for every ``sigma^2`` above 0. OVERFLOW excuses neither condition.
+    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``. The extended channel has linearly independent columns for every ``sigma^2`` above 0, so only a basis at ``sigma^2 = 0`` can be singular. There the QR rounds the diagonal of a dependent column to a few LSB rather than to 0, and the reduction then needs a multiplier far above 127. A context at ``sigma^2 = 0`` therefore counts as singular when DEGENERATE or OVERFLOW is set. At any ``sigma^2`` above 0, OVERFLOW excuses neither condition.
 
 Bounds
 ------
