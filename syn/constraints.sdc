@@ -42,19 +42,19 @@ set reduction_engine [expr {$design in {tgl_lll_engine tgl_lll_core}}]
 # as a box timed at its pins. An input group takes the latest arrival at its pins, and an output group
 # the time from its pins to the engines' flops with their setup and the synthesis margin of 5 % of the
 # period, each rounded up to 5 ps. A figure is the largest need of the runs that
-# doc/design.rst (Final size reduction) lists, because the engine's output register and the 18-bit
-# words moved the needs by up to 95 ps. The reset keeps the 30 % share. The
+# doc/design.rst (Final size reduction) lists, because the engine's output register, the wider words and the
+# clean-up hand-over moved the needs by up to 95 ps. The reset keeps the 30 % share. The
 # longest output figure is that of group_j, whose row and column compares select every word of the
 # write-back multiplexers.
 if {$final_reduction} {
   create_clock -name engine_clk -period $clk_period
-  foreach {group delay} {start 105 n 330 r 245 t 190 tinv 190 recip 145} {
+  foreach {group delay} {start 115 n 330 r 245 t 190 tinv 190 recip 145} {
     set_input_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
     set_input_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
   }
   set_input_delay -clock clk -max $io_max_delay [get_ports reset]
   set_input_delay -clock clk -min $io_min_delay [get_ports reset]
-  foreach {group delay} {done 480 overflow 250 degenerate 250 group_we 1115 group_j 1365 group_r 350 group_t 355
+  foreach {group delay} {done 510 overflow 275 degenerate 270 group_we 1160 group_j 1390 group_r 350 group_t 355
       group_tinv_row 355} {
     set_output_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
     set_output_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
