@@ -3,8 +3,8 @@ from reference import rnd, sat, usat
 
 from tgl_model.fixed import recip
 
-FINAL_LOW = -131072
-FINAL_HIGH = 131071
+LOOP_LOW, LOOP_HIGH = -131072, 131071
+FINAL_LOW, FINAL_HIGH = -524288, 524287
 
 
 def inverse_sqrt(v):
@@ -32,7 +32,8 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
     t = [[1 if a == b else 0 for b in range(16)] for a in range(16)]
     ti = [[1 if a == b else 0 for b in range(16)] for a in range(16)]
     inv = [reciprocal(r[i][i]) for i in range(16)]
-    status = {"swaps": 0, "cap_reached": False, "overflow": False, "degenerate": False, "skipped": []}
+    status = {"swaps": 0, "cap_reached": False, "overflow": False, "degenerate": False, "skipped": [],
+              "cleanups": 0, "cleanup_passes": [], "cleanup_skipped": [], "d_saturated": False}
 
     def mu_of(j, k):
         if r[j][j] != 0:
@@ -57,7 +58,7 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
                 if final and i < j:
                     if value > FINAL_HIGH or value < FINAL_LOW:
                         return False
-                elif value > 32767 or value < -32768:
+                elif not final and (value > LOOP_HIGH or value < LOOP_LOW):
                     return False
                 r_new[(i, k)] = value
             for i in range(16):
@@ -84,66 +85,84 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
         ti[j] = row
         return True
 
+    def all_groups():
+        return [j for j in reversed(range(n - 1)) if not try_group(j, list(reversed(range(j + 1, n))), final=True)]
+
     def swap(k):
         a, c = r[k - 1][k], r[k][k]
+        if a * a + c * c < 1024:
+            a, c = 32 * a, 32 * c
         w = inverse_sqrt(a * a + c * c)
-        cg = sat(rnd(a * w, 14), 16)
-        sg = sat(rnd(c * w, 14), 16)
+        cg = max(-16384, min(16384, rnd(a * w, 14)))
+        sg = max(-16384, min(16384, rnd(c * w, 14)))
 
-        # A swap that would saturate R or d is not made, so try the rotation unsaturated first
+        new = {}
         for col in range(k - 1, n):
             source = k if col == k - 1 else (k - 1 if col == k else col)
             x, y = r[k - 1][source], r[k][source]
-            for value in (rnd(cg * x + sg * y, 14), rnd(sg * x - cg * y, 14)):
-                if value != sat(value, 16):
-                    return False
-        for value in (rnd(cg * d[k - 1] + sg * d[k], 14), rnd(sg * d[k - 1] - cg * d[k], 14)):
-            if value != sat(value, 16):
+            new[col] = (rnd(cg * x + sg * y, 14), rnd(sg * x - cg * y, 14))
+            if any(value < LOOP_LOW or value > LOOP_HIGH for value in new[col]):
                 return False
+        if new[k - 1][0] > 32767 or new[k][1] > 32767 or new[k - 1][0] < -32768 or new[k][1] < -32768:
+            return False
 
         for i in range(16):
             r[i][k - 1], r[i][k] = r[i][k], r[i][k - 1]
             t[i][k - 1], t[i][k] = t[i][k], t[i][k - 1]
         ti[k - 1], ti[k] = ti[k], ti[k - 1]
-        pairs = [(r, col) for col in range(k - 1, n)] + [(q, col) for col in range(32)]
-        for matrix, col in pairs:
-            x, y = matrix[k - 1][col], matrix[k][col]
-            matrix[k - 1][col] = sat(rnd(cg * x + sg * y, 14), 16)
-            matrix[k][col] = sat(rnd(sg * x - cg * y, 14), 16)
+        for col in range(k - 1, n):
+            r[k - 1][col], r[k][col] = new[col]
+        for col in range(32):
+            x, y = q[k - 1][col], q[k][col]
+            q[k - 1][col] = sat(rnd(cg * x + sg * y, 14), 16)
+            q[k][col] = sat(rnd(sg * x - cg * y, 14), 16)
         x, y = d[k - 1], d[k]
-        d[k - 1] = sat(rnd(cg * x + sg * y, 14), 16)
-        d[k] = sat(rnd(sg * x - cg * y, 14), 16)
+        wide = (rnd(cg * x + sg * y, 14), rnd(sg * x - cg * y, 14))
+        d[k - 1], d[k] = sat(wide[0], 16), sat(wide[1], 16)
+        if (d[k - 1], d[k]) != wide:
+            status["d_saturated"] = True
         r[k][k - 1] = 0
         inv[k - 1] = reciprocal(r[k - 1][k - 1])
         inv[k] = reciprocal(r[k][k])
         return True
 
+    left_over = max(1, (cap + 15) // 16)
+    passes = 0
     k = 1
     while k < n:
-        if not try_group(k - 1, [k]):
+        passes += 1
+        if try_group(k - 1, [k]):
+            left = 3 * r[k - 1][k - 1] * r[k - 1][k - 1]
+            right = 4 * (r[k - 1][k] * r[k - 1][k] + r[k][k] * r[k][k])
+            if left <= right:
+                k += 1
+                continue
+            if status["swaps"] == cap:
+                status["cap_reached"] = True
+                break
+            if r[k - 1][k] == 0 and r[k][k] == 0:
+                status["degenerate"] = True
+                break
+            if swap(k):
+                status["swaps"] += 1
+                k = k - 1 if k > 1 else 1
+                continue
+        if left_over == 0:
             status["overflow"] = True
             break
-        left = 3 * r[k - 1][k - 1] * r[k - 1][k - 1]
-        right = 4 * (r[k - 1][k] * r[k - 1][k] + r[k][k] * r[k][k])
-        if left <= right:
-            k += 1
-        elif status["swaps"] == cap:
-            status["cap_reached"] = True
-            break
-        elif r[k - 1][k] * r[k - 1][k] + r[k][k] * r[k][k] < 1024:
-            status["degenerate"] = True
-            break
-        elif not swap(k):
+        left_over -= 1
+        status["cleanups"] += 1
+        status["cleanup_passes"].append((passes, k))
+        status["cleanup_skipped"] = all_groups()
+        r = [[(value + 131072) % 262144 - 131072 for value in row] for row in r]
+        if status["cleanup_skipped"]:
             status["overflow"] = True
             break
-        else:
-            status["swaps"] += 1
-            k = k - 1 if k > 1 else 1
+    status["iterations"] = passes
 
-    for j in reversed(range(n - 1)):
-        if not try_group(j, list(reversed(range(j + 1, n))), final=True):
-            status["overflow"] = True
-            status["skipped"].append(j)
+    status["skipped"] = all_groups()
+    if status["skipped"] or status["d_saturated"]:
+        status["overflow"] = True
     r = [[(value + 32768) % 65536 - 32768 for value in row] for row in r]
 
     status.update({"r": r, "q": q, "d": d, "recip": inv, "t": t, "tinv": ti})
@@ -167,9 +186,11 @@ def dft_channel(rng, layers):
 def rotation_saturates(r, d, k, n):
     """Whether the swap of columns k-1 and k would saturate R or d, computed entry by entry."""
     a, c = int(r[k - 1][k]), int(r[k][k])
+    if a * a + c * c < 1024:
+        a, c = 32 * a, 32 * c
     w = inverse_sqrt(a * a + c * c)
-    cg = min(max(rnd(a * w, 14), -32768), 32767)
-    sg = min(max(rnd(c * w, 14), -32768), 32767)
+    cg = max(-16384, min(16384, rnd(a * w, 14)))
+    sg = max(-16384, min(16384, rnd(c * w, 14)))
     pairs = [(int(r[k - 1][k]), int(r[k][k])), (int(r[k - 1][k - 1]), 0)]
     pairs += [(int(r[k - 1][j]), int(r[k][j])) for j in range(k + 1, n)] + [(int(d[k - 1]), int(d[k]))]
     values = [rnd(cg * x + sg * y, 14) for x, y in pairs] + [rnd(sg * x - cg * y, 14) for x, y in pairs]

@@ -28,7 +28,7 @@ def real_upper_form(upper):
 def reduce_both(real, layers, cap):
     reduced = lll.reduce(real, layers, 0, cap)
     expected = reference_lll(real["r"], real["q"], real["d"], layers, 0, cap)
-    for key in ("skipped", "overflow"):
+    for key in ("skipped", "cleanup_skipped", "d_saturated", "overflow"):
         assert reduced[key] == expected[key], key
     assert np.array_equal(reduced["r"], np.array(expected["r"], dtype=np.int64))
     return reduced
@@ -90,6 +90,7 @@ def test_skipped_groups_agree_with_element_loop(name):
         assert reduced["overflow"]
         expected = reference_lll(real["r"], real["q"], real["d"], ctx["layers"], modulation, cap)
         assert reduced["skipped"] == expected["skipped"], (ctx["layers"], cap, reduced["skipped"])
+        assert reduced["cleanup_skipped"] == expected["cleanup_skipped"]
     if name == "full":
         assert skipped > 0, skipped
 
@@ -114,9 +115,12 @@ def contexts_of(job):
 
 
 def test_wide_row_case_holds_each_kind():
-    """PRB 0 leaves R outside 16 bits, PRB 1 skips a group whose row fits, and PRB 2 has no flag."""
+    """PRB 0 and PRB 1 end the loop on a clean-up with a group not made, PRB 0 also drops final groups, and
+    PRB 2 has no flag."""
     runs = contexts_of(case_jobs()["jobs"][0])
-    assert [bool(run["skipped"]) for run in runs] == [True, True, False]
+    assert [run["end"] for run in runs] == ["cleanup", "cleanup", "done"]
+    assert [bool(run["skipped"]) for run in runs] == [True, False, False]
+    assert [lll.marks_error(run) for run in runs] == [True, True, False]
     outside = [any(not -32768 <= int(value) <= 32767 for row in run["r"] for value in row) for run in runs]
     assert not any(outside)  # R leaves as its low 16 bits
     assert not any(runs[2][flag] for flag in ("overflow", "cap_reached", "degenerate"))

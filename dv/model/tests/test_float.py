@@ -97,3 +97,13 @@ def test_double_precision_with_reduction_detects_at_high_snr():
             soft = detect_float(h, y, sigma2, layers, modulation, 8, lr, 16)
             errors[lr] += int(((soft < 0).astype(int) != bits.reshape(8, -1)).sum())
     assert errors[True] <= errors[False] and errors[True] < 10
+
+
+def test_double_precision_degenerate_needs_both_entries_zero():
+    reduced = lll_float(np.array([[1.0, 0.0], [0.0, 0.0]]), np.eye(2), np.zeros(2), 0, 16)
+    assert reduced["degenerate"] and reduced["swaps"] == 0
+
+    # A pair far below 2^-10 is swapped, and the multiplier of the next size reduction is then far above 127.
+    tiny = 2.0 ** -12
+    reduced = lll_float(np.array([[1.0, tiny], [0.0, tiny]]), np.eye(2), np.zeros(2), 0, 16)
+    assert not reduced["degenerate"] and reduced["swaps"] == 1 and reduced["overflow"]

@@ -35,6 +35,8 @@ def context(seed, layers, ports, modulation, kind="rayleigh", sigma2=0.01, lr=Tr
         h = channel.rayleigh(rng, ports, layers)
         if kind == "equal_columns":
             h[:, 1] = h[:, 0]
+        elif kind == "zero_column":
+            h[:, 1] = 0.0
     h_re, h_im = channel.pad_channel(*channel.quantize(h))
     return prepare(h_re, h_im, channel.quantize_sigma2(sigma2), layers, ports, modulation, lr, cap)
 
@@ -162,8 +164,11 @@ def test_flagged_contexts():
     assert capped["cap_reached"] and status_word(capped) & 0x100
     overflow = context(13, 4, 8, 3, "overflow", sigma2=0.0)["reduced"]
     assert overflow["overflow"] and status_word(overflow) & 0x200
-    degenerate = context(17, 3, 3, 0, "equal_columns", sigma2=0.0)["reduced"]
+    # A zero column without noise leaves a zero diagonal with a nonzero entry in its row.
+    degenerate = context(17, 3, 3, 0, "zero_column", sigma2=0.0)["reduced"]
     assert degenerate["degenerate"] and status_word(degenerate) & 0x400
+    assert not capped["overflow"] and not capped["degenerate"] and status_word(capped) & 0x600 == 0
+    assert not overflow["cap_reached"] and status_word(overflow) & 0x100 == 0
 
 
 def test_state_word():

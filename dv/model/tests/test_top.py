@@ -114,10 +114,15 @@ def test_project_cases_run(path, build, tmp_path):
         assert all(entry["centers_outside"] > 0 for entry in jobs)
     if name == "single_layer_qpsk":
         assert any(entry["short_lists"] > 0 for entry in jobs)
-    if name in ("lll_zero_column", "lll_swap_saturates") and build[0]:
+    if name == "lll_zero_column" and build[0]:
         given = [entry["lll"] for entry, spec in zip(jobs, case["jobs"]) if spec.get("channel") == "given"]
-        flag, other = ("degenerate", "overflow") if name == "lll_zero_column" else ("overflow", "degenerate")
-        assert given and all(status[flag] and not status[other] for status in given)
+        assert given and all(status["degenerate"] and not status["overflow"] for status in given)
+    # The swaps past 16 bits of these channels are made in the loop's 18 bits. The reduction model's tests check
+    # that an OVERFLOW some of them still end with comes from a listed limit of the formats.
+    if name == "lll_swap_saturates" and build[0]:
+        given = [entry["lll"] for entry, spec in zip(jobs, case["jobs"]) if spec.get("channel") == "given"]
+        assert given and not any(status["degenerate"] or status["cap"] for status in given)
+        assert any(not status["overflow"] for status in given)
 
 
 def host_lines(path):

@@ -72,3 +72,15 @@ def dimension_label(level, modulation):
             labels.append(1)
             remainder = remainder - half
     return tuple(labels)
+
+
+# LATTICE REDUCTION
+T_MAX = 127
+MU_MAX = 127
+RHO2_MIN = 1 << 10  # smallest input of the inverse square root
+RHO2_SHIFT = 10  # rho2 below RHO2_MIN is taken times 2^10, a and c times 2^5
+LOOP_R_W = 18
+LOOP_DIAG_W = 16
+FINAL_R_W = 20  # above the diagonal during the final size reduction and the clean-ups
+OUT_R_W = 16
+CLEANUP_CAP_STEP = 16  # one clean-up per 16 swaps of the cap, at least one

@@ -45,14 +45,15 @@ def real_rows(qh):
 # LATTICE REDUCTION
 
 T_MAX = 127
-RHO2_MIN = 2.0 ** -10
 
 
 def lll_float(r, q, d, modulation, cap):
     """LLL with delta = 3/4 on the real R (n x n), rotating Q (n x 2P) and d (n), in double precision.
 
-    The loop, the final size reduction in groups, the cap and the integer limits on mu, T and Tinv
-    are those of the bit-true reduction. R, Q and d have no word limit here, so a swap never overflows.
+    The loop, the final size reduction in groups, the cap, the DEGENERATE rule and the integer limits on
+    mu, T and Tinv are those of the bit-true reduction. R, Q and d have no word limit here, so a swap never
+    overflows. There is no clean-up, so a multiplier or an integer entry out of range ends the loop with
+    OVERFLOW where the bit-true loop would first run a clean-up.
     """
     r = np.array(r, dtype=float)
     q = np.array(q, dtype=float)
@@ -110,7 +111,7 @@ def lll_float(r, q, d, modulation, cap):
         if status["swaps"] == cap:
             status["cap_reached"] = True
             break
-        if r[k - 1, k] ** 2 + r[k, k] ** 2 < RHO2_MIN:
+        if r[k - 1, k] == 0 and r[k, k] == 0:
             status["degenerate"] = True
             break
         swap(k)
