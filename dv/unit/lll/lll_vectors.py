@@ -5,8 +5,8 @@ import sys
 import numpy as np
 
 from tgl_model import channel, lll, prep
-from tgl_model.constants import (MAX_LAYERS, MAX_LEVELS, MAX_PORTS, QAM16, QAM64, QAM256, QPSK, RECIP_FRAC, RECIP_W,
-                                 R_FRAC)
+from tgl_model.constants import (MAX_LAYERS, MAX_LEVELS, MAX_PORTS, MOD_BY_NAME, QAM16, QAM64, QAM256, QPSK,
+                                 RECIP_FRAC, RECIP_W, R_FRAC)
 from tgl_model.detector import prepare_batch
 from tgl_model.fixed import recip
 from tgl_model.ingress import pack_perm
@@ -29,10 +29,60 @@ SIGMA_PART_FRAC = 20
 ZERO_ROW_UPPER = [[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0], [0, 0, 0, 1000, 0, 0],
                   [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 1000]]
 
+TRIES = {None: 1, "slow": 8, "overflow": 12, "cleanup_kept": 16, "degenerate_pair": 48}  # draws a round for a want
 EVENT_ONE_LAYER = 8  # a context of each engine at every slot wait
+SLOT_WAITS = 4
 
 PHASES = ("random", "interval", "back_to_back", "hard_reset", "datapath_reset", "events")
-TIMING_FIELDS = ("levels", "passes", "first_swaps", "later_swaps", "waits", "saturated", "skipped")
+
+# Four layers on 8 ports, a Rayleigh channel times a unimodular matrix whose codes were perturbed at random
+# and rerun on the model until pass 28 of its loop, a swap at k = 2, rotates R[2][7] = -130037 and
+# R[3][7] = 21570 into -131082, past the loop's 18 bits. None of 65,536 random draws of cap-heavy, strong,
+# nearly rank-deficient and near-full-scale channels at caps 16 and 255 had such a swap. The clean-up that
+# follows makes every group, and the loop ends after 15 swaps with no flag set.
+SWAP_CLEANUP_CODES = (
+    ((-2384, -5026), (-4737, 15112), (4543, 5226), (-341, 744)),
+    ((-4651, 13341), (6171, -9510), (3514, -18996), (1249, -1623)),
+    ((-3343, -2773), (2999, -1763), (5016, 3426), (443, 575)),
+    ((-14086, 1624), (118, -6002), (19583, -4924), (1770, 270)),
+    ((-673, -13170), (2691, 500), (3657, 18085), (-1237, 1787)),
+    ((2354, -270), (-2928, -3526), (-3223, 904), (-676, 431)),
+    ((10857, 1974), (-3697, 9083), (-15076, -1366), (-2024, -1143)),
+    ((9167, 5711), (-10212, 2281), (-13641, -6302), (-404, -859)),
+)
+SWAP_CLEANUP_JOB = {"layers": 4, "ports": 8, "sigma2": 16, "modulation": "64QAM", "cap": 16}
+
+# Five layers on 10 ports at sigma^2 = 0, found the same way. The swap at k = 3 of pass 27 rotates
+# R[2][7] = -121819 and R[3][7] = -104166 into -148569, and the clean-up that follows cannot make groups 1
+# and 0 for T entries past 127, so the loop ends there with OVERFLOW. At sigma^2 = 0 that OVERFLOW also
+# excuses both conditions.
+SWAP_DROP_CODES = (
+    ((9826, 2456), (12164, -10593), (531, -331), (1148, -463), (6004, -5535)),
+    ((-7235, 4737), (-1697, 15829), (-2065, 1612), (-1313, 3851), (-7515, 10602)),
+    ((2785, -2514), (1325, -6944), (2146, -656), (3515, -1585), (8676, 1201)),
+    ((-996, -15552), (-23955, -13606), (-803, -641), (-1136, -549), (-12722, -4000)),
+    ((-1539, -913), (3131, -1147), (2253, -659), (4358, -1427), (11099, 6575)),
+    ((-3360, 5417), (1941, 12075), (-3431, 992), (-3640, 3135), (-9917, 1975)),
+    ((-783, 4788), (3638, 160), (-2093, -5561), (-3126, -6913), (10740, -19105)),
+    ((-4862, -3979), (-9973, 380), (-1037, -1137), (-2944, -2422), (-4353, -7503)),
+    ((-1481, 5279), (2983, 6427), (-537, 184), (-2104, 2579), (-6079, 2508)),
+    ((-650, -3784), (-9832, -96), (-2237, 136), (-4188, 9), (-10797, -7816)),
+)
+SWAP_DROP_JOB = {"layers": 5, "ports": 10, "sigma2": 0, "modulation": "QPSK", "cap": 16}
+
+# Given channels, each with its own job. The directed ones must meet both conditions whatever the plusargs
+# of the run.
+DIRECTED = {"equal_columns_codes": (channel.equal_columns_channel, channel.EQUAL_COLUMNS_JOB),
+            "loop_row": (channel.loop_row_channel, channel.LOOP_ROW_JOB),
+            "strong_pair": (channel.strong_pair_channel, channel.STRONG_PAIR_JOB),
+            "capped_group": (channel.capped_group_channel, channel.CAPPED_GROUP_JOB),
+            "wide_row": (channel.wide_row_channel, {"layers": 8, "ports": 8, "sigma2": channel.WIDE_ROW_SIGMA2,
+                                                    "modulation": "256QAM", "cap": 16}),
+            "one_cleanup": (channel.one_cleanup_channel, channel.ONE_CLEANUP_JOB),
+            "d_saturated": (channel.d_saturated_channel, channel.D_SATURATED_JOB),
+            "diagonal_round": (channel.diagonal_round_channel, channel.DIAGONAL_ROUND_JOB),
+            "swap_cleanup": (lambda: channel.directed_channel(SWAP_CLEANUP_CODES), SWAP_CLEANUP_JOB)}
+GIVEN = dict(DIRECTED, swap_drop=(lambda: channel.directed_channel(SWAP_DROP_CODES), SWAP_DROP_JOB))
 
 
 # CHANNELS
@@ -49,8 +99,8 @@ def unimodular(rng, layers, steps, reach):
 
 
 def draw_channel(rng, kind, layers, ports):
-    if kind == "wide_row":
-        return channel.wide_row_channel()
+    if kind in GIVEN:
+        return GIVEN[kind][0]()
     if kind == "overflow":
         return channel.pad_channel(*channel.quantize(channel.overflow_channel(rng, ports, layers)))
     h = channel.rayleigh(rng, ports, layers)
@@ -73,14 +123,28 @@ def draw_channel(rng, kind, layers, ports):
 
 # CONTEXTS
 
-def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=None, upper=None):
+def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=None, upper=None, directed=False):
     return {"kind": kind, "layers": layers, "ports": ports, "modulation": modulation, "sigma2": sigma2,
-            "cap": cap, "want": want, "displacement": displacement, "upper": upper}
+            "cap": cap, "want": want, "displacement": displacement, "upper": upper, "directed": directed}
+
+
+def given_spec(kind, want=None):
+    job = GIVEN[kind][1]
+    return spec(kind, job["layers"], job["ports"], MOD_BY_NAME[job["modulation"]], job["sigma2"], job["cap"], want,
+                directed=kind in DIRECTED)
 
 
 def meets(want, reduced, events):
     if want is None:
         return True
+    if isinstance(want, tuple):
+        return all(meets(part, reduced, events) for part in want)
+    if want == "cleanup_kept":
+        return events["cleanups"] > events["cleanup_drops"]
+    if want == "degenerate_pair":
+        return reduced["end"] == "degenerate"
+    if want == "cap_dropped":
+        return bool(reduced["cap_reached"]) and bool(reduced["skipped"])
     if want == "slow":
         return reduced["iterations"] >= SLOW_ITERATIONS and not reduced["overflow"]
     if want == "cap_degenerate":
@@ -94,54 +158,74 @@ def meets(want, reduced, events):
 
 # LOOP EVENTS
 
-def loop_passes(real, layers, modulation, cap):
-    """The k and outcome of every loop pass, replayed on the model's own state: "keep", "swap", "end"
-    (a stop on cap, overflow or a degenerate pair) or "saturate" (a stop on a swap that would saturate)."""
+PASS_CODES = {"keep": 0, "swap": 1, "cap": 2, "degenerate": 3, "size_cleanup": 4, "swap_cleanup": 5,
+              "size_overflow": 6, "swap_overflow": 7}
+PASS_SCALED = 1 << 8  # swap with rho2 below 2^10
+PASS_D_SATURATED = 1 << 9  # swap whose rotation saturates d
+PASS_CLEANUP_DROP = 1 << 10  # clean-up with a group not made, which ends the loop
+MAX_TRACE = 1 << 16
+
+
+def loop_trace(real, layers, modulation, reduced):
+    """The model's passes replayed on its own state, one word a pass: k in [3:0], the outcome in [7:4]
+    and the flags above. The replay also gives what the model does not list per swap."""
     state = lll._State(real, layers, modulation)
-    passes = []
+    words = []
     k = 1
-    swaps = 0
-    while k < state.n:
-        if not state.size_reduce_group(k - 1, [k]):
-            passes.append((k, "end"))
-            break
-        r = state.r
-        if 3 * r[k - 1][k - 1] ** 2 <= 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2):
-            passes.append((k, "keep"))
+    for number, (k_model, outcome) in enumerate(reduced["passes"]):
+        if k_model != k:
+            raise RuntimeError("pass {} of the model at k = {}, the replay is at {}".format(number, k_model, k))
+        flags = 0
+        made = state.size_reduce_group(k - 1, [k])
+        if made != (not outcome.startswith("size_")):
+            raise RuntimeError("pass {}: size reduction {} against the model's {}".format(number, made, outcome))
+        if outcome in ("swap", "swap_cleanup", "swap_overflow"):
+            a, c = state.r[k - 1][k], state.r[k][k]
+            if a * a + c * c < lll.RHO2_MIN:
+                flags |= PASS_SCALED
+            saturated = state.d_saturated
+            state.d_saturated = False
+            if state.swap(k) != (outcome == "swap"):
+                raise RuntimeError("pass {}: swap differs from the model's {}".format(number, outcome))
+            if state.d_saturated:
+                flags |= PASS_D_SATURATED
+            state.d_saturated |= saturated
+        if outcome.endswith("_cleanup") and state.cleanup():
+            flags |= PASS_CLEANUP_DROP
+        words.append(k | (PASS_CODES[outcome] << 4) | flags)
+        if outcome == "keep":
             k += 1
-            continue
-        if swaps == int(cap) or r[k - 1][k] ** 2 + r[k][k] ** 2 < lll.RHO2_MIN:
-            passes.append((k, "end"))
-            break
-        if not state.swap(k):
-            passes.append((k, "saturate"))
-            break
-        passes.append((k, "swap"))
-        swaps += 1
-        k = max(k - 1, 1)
-    return passes
+        elif outcome == "swap":
+            k = max(k - 1, 1)
+    if state.rotations != list(reduced["rotations"]):
+        raise RuntimeError("replayed swaps differ from the model")
+    return words
 
 
-def latency_events(passes, reduced, layers):
-    """Counts of the events that set the reduction latency (see the testbench for the cycles)."""
-    if len(passes) != reduced["iterations"] or [k for k, outcome in passes if outcome == "swap"] != \
-            [k for k, _, _ in reduced["rotations"]]:
-        raise RuntimeError("loop replay differs from the model")
-    waits = 0
-    for n, (k, outcome) in enumerate(passes[:-2]):
-        if outcome == "swap" and k >= 2 and passes[n + 1][1] == "keep":
-            waits += 1
-    return {"levels": min(2 * layers, MAX_LEVELS), "passes": len(passes),
-            "first_swaps": sum(1 for k, outcome in passes if outcome == "swap" and k == 1),
-            "later_swaps": sum(1 for k, outcome in passes if outcome == "swap" and k >= 2),
-            "waits": waits, "saturated": int(passes[-1][1] == "saturate") if passes else 0,
+def latency_events(words, reduced, layers):
+    """Counts of the events that set the reduction latency. The testbench walks the passes itself."""
+    outcomes = [(word & 15, (word >> 4) & 15, word) for word in words]
+    swap = PASS_CODES["swap"]
+    waits = sum(1 for n, (k, outcome, _) in enumerate(outcomes[:-1])
+                if outcome == swap and k >= 2 and outcomes[n + 1][1] == PASS_CODES["keep"])
+    return {"levels": min(2 * layers, MAX_LEVELS), "passes": len(words),
+            "first_swaps": sum(1 for k, outcome, _ in outcomes if outcome == swap and k == 1),
+            "later_swaps": sum(1 for k, outcome, _ in outcomes if outcome == swap and k >= 2),
+            "waits": waits,
+            "saturated": sum(1 for _, outcome, _ in outcomes
+                             if outcome in (PASS_CODES["swap_cleanup"], PASS_CODES["swap_overflow"])),
+            "cleanups": sum(1 for _, outcome, _ in outcomes
+                            if outcome in (PASS_CODES["size_cleanup"], PASS_CODES["swap_cleanup"])),
+            "cleanup_drops": sum(1 for *_, word in outcomes if word & PASS_CLEANUP_DROP),
+            "scaled_swaps": sum(1 for *_, word in outcomes if word & PASS_SCALED),
+            "d_saturated": sum(1 for *_, word in outcomes if word & PASS_D_SATURATED),
             "skipped": sum(1 for j in reduced["skipped"] if j > 0)}
 
 
 def cost(events):
     """Loop cycles of the events, for the search only. The testbench holds the formula it checks."""
-    return (2 * events["passes"] + 20 * events["later_swaps"] + 24 * events["first_swaps"] + 2 * events["waits"]
-            + 16 * events["saturated"])
+    return (2 * events["passes"] + 14 * events["later_swaps"] + 18 * events["first_swaps"] + 2 * events["waits"]
+            + 10 * events["saturated"] + (4 * events["levels"] + 6) * events["cleanups"] - 4 * events["cleanup_drops"])
 
 
 def build(rng, specs):
@@ -155,7 +239,7 @@ def build(rng, specs):
         draws = []
         for n in todo:
             item = specs[n]
-            tries = {None: 1, "slow": 8}.get(item["want"], 4)
+            tries = 1 if item["kind"] in GIVEN else TRIES.get(item["want"], 4)
             for _ in range(tries):
                 draws.append((n, draw_channel(rng, item["kind"], item["layers"], item["ports"])))
         contexts = prepare_batch([h for _, h in draws], [specs[n]["sigma2"] for n, _ in draws],
@@ -178,11 +262,11 @@ def build(rng, specs):
                 real["recip"] = np.array([recip(int(v), R_FRAC, RECIP_FRAC, RECIP_W) for v in np.diagonal(real["r"])],
                                          dtype=np.int64)
             reduced = lll.reduce(real, item["layers"], item["modulation"], item["cap"])
-            events = latency_events(loop_passes(real, item["layers"], item["modulation"], item["cap"]), reduced,
-                                    item["layers"])
+            trace = loop_trace(real, item["layers"], item["modulation"], reduced)
+            events = latency_events(trace, reduced, item["layers"])
             if meets(item["want"], reduced, events):
                 done[n] = {"spec": item, "channel": h, "ctx": ctx, "real": real, "reduced": reduced,
-                           "events": events}
+                           "trace": trace, "events": events}
     missing = [specs[n] for n, item in enumerate(done) if item is None]
     raise RuntimeError("no channel found for {}".format(missing))
 
@@ -230,7 +314,9 @@ def plan(rng):
 
     # rank-deficient at sigma^2 = 0 and other corners
     for layers, modulation in ((2, QPSK), (3, QAM16), (4, QAM64), (5, QPSK), (8, QAM256), (8, QAM16)):
-        phases["random"].append(spec("equal_columns", layers, 2 * layers, modulation, 0, 16, "degenerate"))
+        phases["random"].append(spec("equal_columns", layers, 2 * layers, modulation, 0, 16))
+        phases["random"].append(spec("zero_column", layers, 2 * layers, modulation, 0, 16, "degenerate"))
+    phases["random"].append(spec("equal_columns", 2, 4, QPSK, 0, 16, "degenerate_pair"))
     phases["random"] += [spec("equal_columns", 8, 16, QPSK, 16, 16), spec("zero", 4, 4, QAM16, 0, 16),
                          spec("zero", 8, 16, QPSK, 16384, 255), spec("full_scale", 8, 16, QAM64, 0, 16),
                          spec("full_scale", 1, 16, QPSK, 0, 16), spec("rayleigh", 1, 1, QPSK, 65535, 16)]
@@ -242,7 +328,8 @@ def plan(rng):
     # a final size reduction that holds rows above 16 bits, at every modulation, which must end without
     # OVERFLOW and CAP
     for modulation in (QPSK, QAM16, QAM64, QAM256):
-        phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16, "complete"))
+        phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16, "complete",
+                                     directed=True))
 
     # overflow of an entry or of mu, and of a row with a zero diagonal in the final size reduction
     phases["random"].append(spec("rayleigh", 3, 6, QAM16, 16, 16, "overflow", upper=ZERO_ROW_UPPER))
@@ -257,16 +344,29 @@ def plan(rng):
     phases["random"] = [phases["random"][n] for n in order]
 
     # The latency and the interval are measured on the contexts that run the loop longest. The interval
-    # phase also holds loops that end on a saturating swap, final groups that overflow and a final size
-    # reduction that holds rows above 16 bits, so that their latency is checked like every other.
+    # phase also holds the directed channels, swaps that saturate d or leave the loop's words, clean-ups
+    # that keep and drop their groups, and final groups that overflow, so that their latency is checked
+    # like every other.
     for name in ("interval", "back_to_back"):
         phases[name] = [spec("heavy", 8, 16, int(rng.integers(0, 2)), 16, 16, "slow") for _ in range(SLOW_CONTEXTS)]
         phases[name] += random_specs(rng, 8)
-    phases["interval"] += [spec("heavy", 8, 16, QAM64, 16, 16, "saturated", displacement=31000),
-                           spec("heavy", 5, 10, QPSK, 164, 16, "saturated", displacement=29000),
-                           spec("heavy", 8, 16, QAM256, 16, 16, "skipped"),
-                           spec("heavy", 8, 16, QAM64, 16, 255, "skipped"),
-                           spec("wide_row", 8, 8, QAM256, channel.WIDE_ROW_SIGMA2, 16, "complete")]
+    phases["interval"] += [given_spec("equal_columns_codes", ("complete", "scaled_swaps")),
+                           given_spec("loop_row", "complete"),
+                           given_spec("strong_pair", "complete"),
+                           given_spec("capped_group", "cap_dropped"),
+                           given_spec("wide_row", "complete"),
+                           given_spec("one_cleanup", ("complete", "cleanups")),
+                           given_spec("d_saturated", "d_saturated"),
+                           given_spec("diagonal_round", "complete"),
+                           given_spec("swap_cleanup", ("complete", "saturated", "cleanup_kept")),
+                           given_spec("swap_drop", ("saturated", "cleanup_drops")),
+                           spec("heavy", 8, 16, QAM64, 16, 16, "d_saturated", displacement=31000),
+                           spec("heavy", 5, 10, QPSK, 164, 16, "d_saturated", displacement=29000),
+                           spec("heavy", 3, 6, QAM16, 16, 16, "cleanup_kept"),
+                           spec("heavy", 8, 16, QPSK, 16, 255, "cleanup_kept"),
+                           spec("heavy", 4, 16, QAM16, 16, 16, "cleanup_drops"),
+                           spec("heavy", 4, 16, QAM256, 16, 16, "skipped"),
+                           spec("heavy", 6, 12, QAM64, 16, 255, "skipped")]
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
@@ -278,6 +378,8 @@ def plan(rng):
         phases["events"].append(spec("rayleigh", 1, (1, 2, 4, 16, 3, 8, 12, 1)[n], n % 4,
                                      int(SIGMA2_CODES[n % len(SIGMA2_CODES)]), 16))
     phases["events"].append(spec("heavy", 2, 4, QPSK, 16, 16, "first_swaps"))
+    # The testbench plans the slot wait of the clean-up of these instead, one of each.
+    phases["events"] += [given_spec("one_cleanup", ("complete", "cleanups")) for _ in range(SLOT_WAITS)]
     return phases
 
 
@@ -325,11 +427,13 @@ def sigma_part_line(item):
 # FILES
 
 def header_fields(rng, item):
+    """A directed context comes in without the error mark, so that the testbench sees a dropped group."""
     record, item_spec = item["ctx"], item["spec"]
     return {"slot": rng.integers(0, 512), "bank": rng.integers(0, 2), "prb": rng.integers(0, 273),
             "layers": item_spec["layers"], "ports": item_spec["ports"], "modulation": item_spec["modulation"],
             "swap_cap": item_spec["cap"], "perm": pack_perm(record["perm"]), "sigma2": record["sigma2"],
-            "sigma": record["sigma"], "inv_s2": record["inv_s2"], "error": int(rng.random() < 0.1)}
+            "sigma": record["sigma"], "inv_s2": record["inv_s2"],
+            "error": int(rng.random() < 0.1 and not item_spec["directed"])}
 
 
 def out_header(fields, reduced):
@@ -351,14 +455,18 @@ def channel_lines(item):
             for k in range(MAX_PORTS)]
 
 
-def timing_line(events):
-    fields = [events[name] for name in TIMING_FIELDS]
-    return hex_word(pack_words(fields, 16), 16 * len(TIMING_FIELDS))
+def timing_line(item, first_pass):
+    """levels [15:0], passes [31:16], index of the first pass in passes.hex [63:32], directed [71:64] and
+    final groups above group 0 not made [79:72]."""
+    events = item["events"]
+    word = (events["levels"] | (events["passes"] << 16) | (first_pass << 32)
+            | (int(item["spec"]["directed"]) << 64) | (events["skipped"] << 72))
+    return hex_word(word, 80)
 
 
 def write(out_dir, rng, phases, items):
     files = {"plan.hex": [], "hdr.hex": [], "hdr_out.hex": [], "in.hex": [], "out.hex": [], "channel.hex": [],
-             "extension.hex": [], "timing.hex": []}
+             "extension.hex": [], "timing.hex": [], "passes.hex": []}
     files["plan.hex"] = ["{:08x}".format(len(phases[name])) for name in PHASES]
     for item in items:
         reduced = item["reduced"]
@@ -371,7 +479,10 @@ def write(out_dir, rng, phases, items):
                              for kind, index, data in prep.lll_beats(reduced)]
         files["channel.hex"] += channel_lines(item)
         files["extension.hex"].append(sigma_part_line(item))
-        files["timing.hex"].append(timing_line(item["events"]))
+        files["timing.hex"].append(timing_line(item, len(files["passes.hex"])))
+        files["passes.hex"] += ["{:04x}".format(word) for word in item["trace"]]
+    if len(files["passes.hex"]) > MAX_TRACE:
+        raise RuntimeError("{} loop passes, more than the testbench holds".format(len(files["passes.hex"])))
     os.makedirs(out_dir, exist_ok=True)
     for name, lines in files.items():
         with open(os.path.join(out_dir, name), "w") as handle:
@@ -386,9 +497,13 @@ def summary(items):
     swaps = max(item["reduced"]["swaps"] for item in items)
     iterations = max(item["reduced"]["iterations"] for item in items)
     longest = max(cost(item["events"]) for item in items if item["spec"]["cap"] <= 16)
+    counts = {name: sum(int(item["events"][name] > 0) for item in items)
+              for name in ("saturated", "cleanups", "cleanup_drops", "scaled_swaps", "d_saturated")}
     return ("{} contexts, CAP {cap_reached}, OVERFLOW {overflow}, DEGENERATE {degenerate}, most swaps {}, "
-            "most loop passes {}, longest loop at a cap of 16 {} cycles").format(
-                len(items), swaps, iterations, longest, **flags)
+            "most loop passes {}, longest loop at a cap of 16 {} cycles, with swaps beyond the words {saturated}, "
+            "clean-ups {cleanups}, clean-ups that drop a group {cleanup_drops}, scaled swaps {scaled_swaps}, "
+            "saturated d {d_saturated}").format(
+                len(items), swaps, iterations, longest, **flags, **counts)
 
 
 def main(argv=None):

@@ -21,19 +21,55 @@ module tb_lll;
   localparam int PREP_AFTER = 4;  // last reduced beat to READY: bounds beat 1, bounds register 1, write 2
   localparam int LLL_BUDGET = PREP_LIMIT - PREP_BEFORE - PREP_AFTER;
 
-  // LATENCY EVENTS
-  // Counts of every event that costs the reduction cycles, from the model's loop, one word a context.
+  // LOOP PASSES
+  // The model's loop, one word a pass, and for each context where its passes start.
   typedef struct packed {
-    logic [15:0] skipped;      // final groups above group 0 that overflow
-    logic [15:0] saturated;    // the loop ends on a swap that would saturate
-    logic [15:0] waits;        // reciprocal waits after a swap at k >= 2
-    logic [15:0] later_swaps;  // swaps at k >= 2
-    logic [15:0] first_swaps;  // swaps at k = 1
+    logic [7:0]  skipped;   // final groups above group 0 that overflow
+    logic [7:0]  directed;  // must meet both conditions whatever the plusargs
+    logic [31:0] first_pass;
     logic [15:0] passes;
     logic [15:0] levels;
+  } timing_t;
+
+  typedef enum logic [3:0] {
+    PASS_KEEP,
+    PASS_SWAP,
+    PASS_CAP,
+    PASS_DEGENERATE,
+    PASS_SIZE_CLEANUP,
+    PASS_SWAP_CLEANUP,
+    PASS_SIZE_OVERFLOW,
+    PASS_SWAP_OVERFLOW
+  } pass_e;
+
+  typedef struct packed {
+    logic [4:0] spare;
+    logic       cleanup_drop;  // the clean-up of this pass drops a group and ends the loop
+    logic       d_saturated;   // the swap saturates d
+    logic       scaled;        // the swap has rho2 below 2^10
+    pass_e      outcome;
+    logic [3:0] k;
+  } pass_t;
+
+  // Events of one context as the testbench walks its passes
+  typedef struct {
+    int loop;  // cycles from the first pass to the hand-over, clean-ups included
+    int passes;
+    int first_swaps;
+    int later_swaps;
+    int waits;
+    int saturated;
+    int saturated_drops;  // swaps beyond the words whose clean-up ends the loop
+    int cleanups;
+    int cleanup_drops;
+    int scaled;
+    int d_saturated;
+    int cleanup_slot_waits[4];
+    int first_cleanup_wait;  // -1 without a clean-up
   } events_t;
 
-  localparam int TIMING_W = $bits(events_t);
+  localparam int TIMING_W = $bits(timing_t);
+  localparam int MAX_TRACE = 1 << 16;
   localparam int SLOT_WAITS = 4;
   // An engine unloads no sooner than the second cycle after the last beat of its context.
   localparam int UNLOAD_FLOOR = 2 + OUT_BEATS;
@@ -58,12 +94,14 @@ module tb_lll;
   logic [ROW_W-1:0] channel_mem[MAX_CONTEXTS*MAX_PORTS];
   logic [MAX_LEVELS*MAX_LEVELS*32-1:0] extension_mem[MAX_CONTEXTS];
   logic [TIMING_W-1:0] timing_mem[MAX_CONTEXTS];
+  logic [15:0] pass_mem[MAX_TRACE];
   int phase_first[PHASES];
   int phase_count[PHASES];
   int contexts;
   string vector_dir;
   int max_messages;
   int dump_context;  // context whose output beats are printed, for debugging
+  int trace_words;
 
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/tests/unit_lll";
@@ -89,11 +127,22 @@ module tb_lll;
     $readmemh({vector_dir, "/channel.hex"}, channel_mem, 0, contexts * MAX_PORTS - 1);
     $readmemh({vector_dir, "/extension.hex"}, extension_mem, 0, contexts - 1);
     $readmemh({vector_dir, "/timing.hex"}, timing_mem, 0, contexts - 1);
+    trace_words = 0;
     for (int c = 0; c < contexts; c++) begin
-      events_t events;
-      events = events_t'(timing_mem[c]);
-      if ($isunknown(timing_mem[c]) || events.levels < 2 || events.levels > MAX_LEVELS)
-        $fatal(1, "tb_lll: no latency events for context %0d in %s", c, vector_dir);
+      timing_t timing;
+      timing = timing_t'(timing_mem[c]);
+      if ($isunknown(timing_mem[c]) || timing.levels < 2 || timing.levels > MAX_LEVELS || timing.passes < 1
+          || int'(timing.first_pass) != trace_words)
+        $fatal(1, "tb_lll: no loop passes for context %0d in %s", c, vector_dir);
+      trace_words += int'(timing.passes);
+    end
+    if (trace_words > MAX_TRACE) $fatal(1, "tb_lll: %0d loop passes in %s", trace_words, vector_dir);
+    $readmemh({vector_dir, "/passes.hex"}, pass_mem, 0, trace_words - 1);
+    for (int w = 0; w < trace_words; w++) begin
+      pass_t word;
+      word = pass_t'(pass_mem[w]);
+      if ($isunknown(pass_mem[w]) || word.outcome > PASS_SWAP_OVERFLOW || word.k < 1)
+        $fatal(1, "tb_lll: loop pass %0d unreadable in %s", w, vector_dir);
     end
   end
 
@@ -175,6 +224,11 @@ module tb_lll;
   logic sending;
   int ready_percent;
   int hold_cycles;
+  int cleanup_plans;  // event contexts with a clean-up planned so far
+  events_t timed_events[MAX_CONTEXTS];
+  int r_beats[MAX_LEVELS][MAX_LEVELS];  // R of the context leaving, from its RCOL beats
+  int directed_checked;
+  int directed_broken;
 
   function automatic void fail(input string text);
     failures++;
@@ -273,7 +327,12 @@ module tb_lll;
         PHASE_EVENTS: begin
           if (n == 0) start = cycle;
           while (cycle < start + longint'(n) * MATRIX_INTERVAL) @(negedge clk);
-          planned_wait[c] = (n / 2) % SLOT_WAITS;
+          if (walk(c, cycle, engine_turn, release_cycle, 1'b0).cleanups > 0) begin
+            planned_wait[c] = cleanup_plans % SLOT_WAITS;
+            cleanup_plans++;
+          end else begin
+            planned_wait[c] = (n / 2) % SLOT_WAITS;
+          end
           repeat (send_delay(c, planned_wait[c])) @(negedge clk);
           send_context(c, 0, -1, 1'b0);
         end
@@ -308,6 +367,9 @@ module tb_lll;
     timed_mismatches = 0;
     slot_waits_seen = '{0, 0, 0, 0};
     floor_seen = 0;
+    cleanup_plans = 0;
+    directed_checked = 0;
+    directed_broken = 0;
     previous_out_last = -1000;
     engine_turn = 1'b0;
     release_cycle = 0;
@@ -394,6 +456,7 @@ module tb_lll;
           check_beat(expected[0], out_beat);
           out_beat++;
           if (out_beat == OUT_BEATS) begin
+            if (timing_of(expected[0]).directed != 0) check_conditions(expected[0]);
             out_last_cycle[expected[0]] = cycle;
             if (paced(expected[0])) check_latency(expected[0]);
             previous_out_last = cycle;
@@ -430,6 +493,9 @@ module tb_lll;
     if (b == 0) begin
       out_status[c] = prep_out.status;
       checked_ok[c] = 1'b1;
+    end
+    if (prep_out.kind == PREP_RCOL) begin
+      for (int i = 0; i < MAX_LEVELS; i++) r_beats[i][prep_out.index] = int'($signed(prep_out.data[16*i+:16]));
     end
     bad = prep_out.kind !== prep_kind_e'(word[518:516]) || prep_out.index !== word[515:512]
         || prep_out.status !== word[530:520] || prep_out.last !== (b == OUT_BEATS - 1)
@@ -475,34 +541,116 @@ module tb_lll;
   endtask
 
   // LATENCY FORMULA
-  // From the last input beat, the first pass resolves after 6 cycles. Passes resolve 2 cycles apart,
-  // a swap at k >= 2 adds 20 and one at k = 1 adds 24 (the reciprocal of row 0), a reciprocal wait 2,
-  // and a loop that ends on a saturating swap waits 16 for the rotated rows. The final size reduction
-  // starts 3 cycles after the last pass, waits 0 to 3 for its engine's slot, and takes 4 cycles a
-  // group. Unload and the output register take 43 more, but the unload waits for the last beat, so
-  // a one-layer context that takes its first slot leaves at the floor of 44 instead of 43.
-  function automatic events_t events_of(input int c);
-    return events_t'(timing_mem[c]);
+  // Passes resolve 2 cycles apart. A swap at k >= 2 adds 14 and one at k = 1 adds 18 (the reciprocal of
+  // row 0), a reciprocal wait 2, and a swap that would leave the loop's words waits 10 for its rotated
+  // rows. A clean-up adds its slot wait, 4 cycles a group and 10 more, less 4 when it ends the loop. The
+  // final size reduction waits 0 to 3 for its slot and takes 4 cycles a group, and unload and the output
+  // register take 37 more. The unload also waits for the last beat, so a one-layer context that takes
+  // its first slot leaves at the floor of 44 instead of 43.
+  localparam int COST_PASS = 2;
+  localparam int COST_SWAP = 14;
+  localparam int COST_FIRST_SWAP = 18;
+  localparam int COST_WAIT = 2;
+  localparam int COST_SATURATED = 10;
+  localparam int COST_GROUP = 4;
+  localparam int CLEANUP_FIXED = 10;
+  localparam int CLEANUP_END_SAVED = 4;  // refill that a clean-up ending the loop saves
+  // A clean-up and the final size reduction can both issue their first group 8 cycles before the loop
+  // cycles counted up to them are over, measured from the last beat.
+  localparam int SLOT_OFFSET = -8;
+  localparam int FIXED_CYCLES = 33;  // with 4 a level, 4 (n - 1) + 37
+
+  function automatic timing_t timing_of(input int c);
+    return timing_t'(timing_mem[c]);
   endfunction
 
-  function automatic int loop_cycles(input events_t events);
-    return 2 * int'(events.passes) + 20 * int'(events.later_swaps) + 24 * int'(events.first_swaps) +
-        2 * int'(events.waits) + 16 * int'(events.saturated);
+  function automatic pass_t pass_of(input int c, input int p);
+    return pass_t'(pass_mem[int'(timing_of(c).first_pass)+p]);
   endfunction
 
-  function automatic int latency_without_slot(input events_t events);
-    return loop_cycles(events) + 4 * int'(events.levels) + 33;
+  // The engine of a context issues groups in cycles 2e mod 4 after the reset.
+  function automatic int slot_wait_at(input longint group_start, input logic engine, input longint release_at);
+    return int'(((longint'(2 * int'(engine)) - (group_start - release_at)) % 4 + 4) % 4);
   endfunction
 
-  function automatic int formula_latency(input events_t events, input int slot_wait);
+  // The events of context c, with the slot wait of each clean-up, for a last beat in last_beat.
+  // With worst set, every clean-up takes the longest slot wait instead.
+  function automatic events_t walk(input int c, input longint last_beat, input logic engine,
+                                   input longint release_at, input logic worst);
+    events_t events;
+    timing_t timing;
+    int levels;
+
+    timing = timing_of(c);
+    levels = int'(timing.levels);
+    events = '{default: 0, cleanup_slot_waits: '{0, 0, 0, 0}, first_cleanup_wait: -1};
+    for (int p = 0; p < int'(timing.passes); p++) begin
+      pass_t word;
+      word = pass_of(c, p);
+      events.passes++;
+      events.loop += COST_PASS;
+      case (word.outcome)
+        PASS_SWAP: begin
+          if (word.k == 1) begin
+            events.first_swaps++;
+            events.loop += COST_FIRST_SWAP;
+          end else begin
+            events.later_swaps++;
+            events.loop += COST_SWAP;
+            if (p + 1 < int'(timing.passes) && pass_of(c, p + 1).outcome == PASS_KEEP) begin
+              events.waits++;
+              events.loop += COST_WAIT;
+            end
+          end
+        end
+        PASS_SWAP_CLEANUP, PASS_SWAP_OVERFLOW: begin
+          events.saturated++;
+          events.loop += COST_SATURATED;
+        end
+        default: ;
+      endcase
+      events.scaled += int'(word.scaled);
+      events.d_saturated += int'(word.d_saturated);
+      if (word.outcome inside {PASS_SIZE_CLEANUP, PASS_SWAP_CLEANUP}) begin
+        int slot_wait;
+        slot_wait = worst ? SLOT_WAITS - 1 : slot_wait_at(last_beat + longint'(events.loop + SLOT_OFFSET), engine,
+                                                          release_at);
+        events.cleanups++;
+        events.cleanup_drops += int'(word.cleanup_drop);
+        events.saturated_drops += int'(word.cleanup_drop && word.outcome == PASS_SWAP_CLEANUP);
+        events.cleanup_slot_waits[slot_wait]++;
+        if (events.first_cleanup_wait < 0) events.first_cleanup_wait = slot_wait;
+        events.loop += slot_wait + COST_GROUP * (levels - 1) + CLEANUP_FIXED;
+        if (word.cleanup_drop) events.loop -= CLEANUP_END_SAVED;
+      end
+    end
+    return events;
+  endfunction
+
+  function automatic int final_slot_wait(input int c, input events_t events, input longint last_beat,
+                                         input logic engine, input longint release_at);
+    return slot_wait_at(last_beat + longint'(events.loop + SLOT_OFFSET), engine, release_at);
+  endfunction
+
+  function automatic int latency_without_slot(input int c, input events_t events);
+    return events.loop + COST_GROUP * int'(timing_of(c).levels) + FIXED_CYCLES;
+  endfunction
+
+  function automatic int formula_latency(input int c, input events_t events, input int slot_wait);
     int latency;
-    latency = latency_without_slot(events) + slot_wait;
+    latency = latency_without_slot(c, events) + slot_wait;
     return latency < UNLOAD_FLOOR ? UNLOAD_FLOOR : latency;
   endfunction
 
-  // A loop at cap C makes at most C swaps in at most n - 1 + 2C passes, with at most one wait a swap.
+  // A loop at cap C makes at most C swaps and runs at most max(1, ceil(C / 16)) clean-ups. A swap costs
+  // at most 20 with its pass and wait, and a clean-up 4 (n - 1) + 25 with the swap that overflowed, its
+  // repeated pass and the longest slot wait.
+  function automatic int cleanups_of(input int cap);
+    return cap <= CLEANUP_SWAPS ? 1 : (cap + CLEANUP_SWAPS - 1) / CLEANUP_SWAPS;
+  endfunction
+
   function automatic int worst_latency(input int levels, input int cap);
-    return 6 * (levels - 1) + 26 * cap + 40;
+    return 6 * (levels - 1) + 20 * cap + 40 + cleanups_of(cap) * (COST_GROUP * (levels - 1) + 25);
   endfunction
 
   function automatic logic in_phase(input int c, input int phase);
@@ -513,19 +661,16 @@ module tb_lll;
     return in_phase(c, PHASE_INTERVAL) || in_phase(c, PHASE_BACK_TO_BACK) || in_phase(c, PHASE_EVENTS);
   endfunction
 
-  // The engine of a context issues final groups in cycles 2e mod 4 after the reset.
-  function automatic int slot_wait_of(input longint last_beat, input events_t events, input logic engine,
-                                      input longint release_at);
-    longint group_start;
-    group_start = last_beat + longint'(loop_cycles(events)) - 8;
-    return int'(((longint'(2 * int'(engine)) - (group_start - release_at)) % 4 + 4) % 4);
-  endfunction
-
-  // Cycles to hold back the first beat of context c so that it meets the planned slot wait. Its beats
-  // are taken back to back from this cycle on, by the engine in turn.
+  // Cycles to hold back the first beat of context c so that its final groups, or its first clean-up,
+  // meet the planned slot wait. Its beats are taken back to back from this cycle on, by the engine in turn.
   function automatic int send_delay(input int c, input int wait_cycles);
+    events_t events;
+    longint last_beat;
     int wait_now;
-    wait_now = slot_wait_of(cycle + IN_BEATS - 1, events_of(c), engine_turn, release_cycle);
+    last_beat = cycle + IN_BEATS - 1;
+    events = walk(c, last_beat, engine_turn, release_cycle, 1'b0);
+    wait_now = events.cleanups > 0 ? events.first_cleanup_wait :
+        final_slot_wait(c, events, last_beat, engine_turn, release_cycle);
     return ((wait_now - wait_cycles) % SLOT_WAITS + SLOT_WAITS) % SLOT_WAITS;
   endfunction
 
@@ -535,35 +680,103 @@ module tb_lll;
     longint due;
     int slot_wait;
 
-    events = events_of(c);
-    slot_wait = slot_wait_of(in_last_cycle[c], events, in_engine[c], in_release[c]);
-    due = in_last_cycle[c] + longint'(formula_latency(events, slot_wait));
+    events = walk(c, in_last_cycle[c], in_engine[c], in_release[c], 1'b0);
+    timed_events[c] = events;
+    slot_wait = final_slot_wait(c, events, in_last_cycle[c], in_engine[c], in_release[c]);
+    due = in_last_cycle[c] + longint'(formula_latency(c, events, slot_wait));
     held[c] = due < previous_out_last + OUT_BEATS;
     if (held[c]) begin
       due = previous_out_last + OUT_BEATS;
     end else begin
       slot_waits_seen[slot_wait]++;
-      if (latency_without_slot(events) + slot_wait < UNLOAD_FLOOR) floor_seen++;
+      if (latency_without_slot(c, events) + slot_wait < UNLOAD_FLOOR) floor_seen++;
     end
-    if (planned_wait[c] >= 0 && (held[c] || slot_wait != planned_wait[c]))
+    if (planned_wait[c] >= 0 && events.cleanups > 0 && events.first_cleanup_wait != planned_wait[c])
+      fail($sformatf("context %0d met clean-up slot wait %0d, planned %0d", c, events.first_cleanup_wait,
+                     planned_wait[c]));
+    if (planned_wait[c] >= 0 && events.cleanups == 0 && (held[c] || slot_wait != planned_wait[c]))
       fail($sformatf("context %0d met slot wait %0d%s, planned %0d", c, slot_wait,
                      held[c] ? " behind the context ahead" : "", planned_wait[c]));
     timed++;
     if (cycle != due) begin
       timed_mismatches++;
       fail($sformatf(
-           "context %0d left %0d cycles after its last beat, the events give %0d (%0d passes, swaps %0d at k = 1 and %0d above, %0d waits, saturated %0d, %0d levels, slot wait %0d)",
+           "context %0d left %0d cycles after its last beat (cycle %0d, engine %0d, %0d after the reset), the events give %0d (%0d passes, swaps %0d at k = 1 and %0d above, %0d waits, %0d swaps beyond the words, %0d clean-ups with slot waits %0d %0d %0d %0d, %0d levels, slot wait %0d)",
            c,
            cycle - in_last_cycle[c],
+           in_last_cycle[c],
+           in_engine[c],
+           in_last_cycle[c] - in_release[c],
            due - in_last_cycle[c],
            events.passes,
            events.first_swaps,
            events.later_swaps,
            events.waits,
            events.saturated,
-           events.levels,
+           events.cleanups,
+           events.cleanup_slot_waits[0],
+           events.cleanup_slot_waits[1],
+           events.cleanup_slot_waits[2],
+           events.cleanup_slot_waits[3],
+           timing_of(c).levels,
            slot_wait
            ));
+    end
+  endtask
+
+  // CONDITIONS OF THE DIRECTED CONTEXTS
+  // Read from the output beats and the status they carry, with the exemptions of the numerics note. A
+  // directed context comes in without the error mark, and under CAP a group not made shows as OVERFLOW
+  // with the mark. A saturated d under CAP shows the same way, so it is excused the size condition too.
+  task automatic check_conditions(input int c);
+    mat_hdr_t hdr_in;
+    mat_hdr_t hdr_out;
+    lll_status_t status;
+    logic singular;
+    logic group_dropped;
+    int n;
+
+    hdr_in = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
+    hdr_out = prep_out.hdr;
+    status = out_status[c];
+    n = 2 * int'(hdr_in.layers);
+    singular = (status.degenerate || status.overflow) && hdr_in.sigma2 == 0;
+    group_dropped = status.cap_reached && status.overflow && hdr_out.error && !hdr_in.error;
+    directed_checked++;
+    if (hdr_in.error) fail($sformatf("context %0d (directed) sent with the error mark", c));
+    if (singular) return;
+
+    for (int j = 0; j < n && !group_dropped; j++) begin
+      for (int k = j + 1; k < n; k++) begin
+        longint magnitude;
+        longint diagonal;
+        magnitude = r_beats[j][k] < 0 ? -r_beats[j][k] : r_beats[j][k];
+        diagonal = r_beats[j][j];
+        // |R[j][k]| <= R[j][j] / 2 + R[j][j] / 64 + 2, times 64
+        if (64 * magnitude > 33 * diagonal + 128) begin
+          directed_broken++;
+          fail($sformatf(
+               "context %0d (directed): size condition broken, R[%0d][%0d] = %0d with R[%0d][%0d] = %0d",
+               c, j, k, r_beats[j][k], j, j, r_beats[j][j]));
+        end
+      end
+    end
+
+    if (status.cap_reached) return;
+    for (int k = 1; k < n; k++) begin
+      longint b2;
+      longint a2;
+      longint c2;
+      b2 = longint'(r_beats[k-1][k-1]) * r_beats[k-1][k-1];
+      a2 = longint'(r_beats[k-1][k]) * r_beats[k-1][k];
+      c2 = longint'(r_beats[k][k]) * r_beats[k][k];
+      // 3 b^2 <= 4 (a^2 + c^2) + b^2 / 64 + 256, times 64
+      if (192 * b2 > 256 * (a2 + c2) + b2 + 64 * 256) begin
+        directed_broken++;
+        fail($sformatf(
+             "context %0d (directed): Lovasz condition broken at k = %0d, R[k-1][k-1] = %0d, R[k-1][k] = %0d, R[k][k] = %0d",
+             c, k, r_beats[k-1][k-1], r_beats[k-1][k], r_beats[k][k]));
+      end
     end
   endtask
 
@@ -599,7 +812,13 @@ module tb_lll;
     int later_swaps_seen;
     int waits_seen;
     int saturated_seen;
+    int saturated_drops_seen;
     int skipped_seen;
+    int cleanups_seen;
+    int cleanup_drops_seen;
+    int scaled_seen;
+    int d_saturated_seen;
+    int cleanup_waits_seen[SLOT_WAITS];
     int held_seen;
 
     // latency at the 336-cycle cadence, cap 16, of contexts not held behind a slower one
@@ -660,69 +879,64 @@ module tb_lll;
     later_swaps_seen = 0;
     waits_seen = 0;
     saturated_seen = 0;
+    saturated_drops_seen = 0;
     skipped_seen = 0;
+    cleanups_seen = 0;
+    cleanup_drops_seen = 0;
+    scaled_seen = 0;
+    d_saturated_seen = 0;
+    cleanup_waits_seen = '{0, 0, 0, 0};
     held_seen = 0;
     for (int c = 0; c < contexts; c++) begin
       events_t  events;
       mat_hdr_t hdr;
-      events = events_of(c);
+      int       latency_bound;
+      events = walk(c, 0, 1'b0, 0, 1'b1);
       hdr = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
-      if (hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && formula_latency(
-              events, SLOT_WAITS - 1
-          ) > worst_latency(
-              int'(events.levels), int'(hdr.swap_cap)
-          ))
-        fail($sformatf(
-             "context %0d: events of %0d cycles above the bound %0d of its cap %0d",
-             c,
-             formula_latency(
-                 events, SLOT_WAITS - 1
-             ),
-             worst_latency(
-                 int'(events.levels), int'(hdr.swap_cap)
-             ),
-             hdr.swap_cap
-             ));
+      latency_bound = worst_latency(int'(timing_of(c).levels), int'(hdr.swap_cap));
+      if (hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && formula_latency(c, events, SLOT_WAITS - 1) > latency_bound)
+        fail($sformatf("context %0d: events of %0d cycles above the bound %0d of its cap %0d", c,
+                       formula_latency(c, events, SLOT_WAITS - 1), latency_bound, hdr.swap_cap));
       if (!paced(c) || out_last_cycle[c] == 0) continue;
+      events = timed_events[c];
       first_swaps_seen += int'(events.first_swaps != 0);
       later_swaps_seen += int'(events.later_swaps != 0);
       waits_seen += int'(events.waits != 0);
       saturated_seen += int'(events.saturated != 0);
-      skipped_seen += int'(events.skipped != 0);
+      saturated_drops_seen += int'(events.saturated_drops != 0);
+      skipped_seen += int'(timing_of(c).skipped != 0);
+      cleanups_seen += int'(events.cleanups != 0);
+      cleanup_drops_seen += int'(events.cleanup_drops != 0);
+      scaled_seen += int'(events.scaled != 0);
+      d_saturated_seen += int'(events.d_saturated != 0);
+      for (int w = 0; w < SLOT_WAITS; w++) cleanup_waits_seen[w] += events.cleanup_slot_waits[w];
       held_seen += int'(held[c]);
     end
     $display(
-        "tb_lll: %0d paced contexts timed, %0d off their events; with swaps at k = 1 %0d, above %0d, waits %0d, saturated %0d, overflowing groups %0d; slot waits 0 to 3 %0d %0d %0d %0d, at the unload floor %0d, held behind the context ahead %0d",
+        "tb_lll: %0d paced contexts timed, %0d off their events; with swaps at k = 1 %0d, above %0d, waits %0d, swaps beyond the words %0d (%0d ending the loop), overflowing final groups %0d, clean-ups %0d, clean-ups that drop a group %0d, scaled swaps %0d, saturated d %0d; slot waits 0 to 3 %0d %0d %0d %0d, of clean-ups %0d %0d %0d %0d, at the unload floor %0d, held behind the context ahead %0d",
         timed, timed_mismatches, first_swaps_seen, later_swaps_seen, waits_seen, saturated_seen,
-        skipped_seen, slot_waits_seen[0], slot_waits_seen[1], slot_waits_seen[2],
-        slot_waits_seen[3], floor_seen, held_seen);
-    $display("tb_lll: latency bound %0d at the default cap, budget %0d", worst_latency(
-             MAX_LEVELS, DEFAULT_SWAP_CAP), LLL_BUDGET);
+        saturated_drops_seen, skipped_seen, cleanups_seen, cleanup_drops_seen, scaled_seen, d_saturated_seen, slot_waits_seen[0],
+        slot_waits_seen[1], slot_waits_seen[2], slot_waits_seen[3], cleanup_waits_seen[0], cleanup_waits_seen[1],
+        cleanup_waits_seen[2], cleanup_waits_seen[3], floor_seen, held_seen);
+    $display("tb_lll: latency bound %0d at the default cap, budget %0d", worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP),
+             LLL_BUDGET);
+    $display("tb_lll: %0d directed contexts checked against both conditions, %0d breaks", directed_checked,
+             directed_broken);
     if (worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP) > LLL_BUDGET)
-      fail($sformatf(
-           "latency bound %0d at the default cap above the budget of %0d",
-           worst_latency(
-               MAX_LEVELS, DEFAULT_SWAP_CAP
-           ),
-           LLL_BUDGET
-           ));
+      fail($sformatf("latency bound %0d at the default cap above the budget of %0d",
+                     worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP), LLL_BUDGET));
     if (latency_worst > worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP))
-      fail($sformatf(
-           "latency %0d above the bound %0d",
-           latency_worst,
-           worst_latency(
-               MAX_LEVELS, DEFAULT_SWAP_CAP
-           )
-           ));
+      fail($sformatf("latency %0d above the bound %0d", latency_worst, worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP)));
     if (timed != phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK] + phase_count[PHASE_EVENTS])
-      fail($sformatf(
-           "%0d of %0d paced contexts timed",
-           timed,
-           phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK] + phase_count[PHASE_EVENTS]
-           ));
+      fail($sformatf("%0d of %0d paced contexts timed", timed,
+                     phase_count[PHASE_INTERVAL] + phase_count[PHASE_BACK_TO_BACK] + phase_count[PHASE_EVENTS]));
     if (first_swaps_seen == 0 || later_swaps_seen == 0 || waits_seen == 0 || saturated_seen == 0 ||
-        skipped_seen == 0 || slot_waits_seen[3] == 0 || floor_seen == 0)
+        saturated_drops_seen == 0 || skipped_seen == 0 ||
+        slot_waits_seen[3] == 0 || floor_seen == 0 || cleanups_seen == 0 || cleanup_drops_seen == 0 ||
+        cleanup_waits_seen[1] == 0 || cleanup_waits_seen[3] == 0 ||
+        scaled_seen == 0 || d_saturated_seen == 0)
       fail("a latency event was never timed");
+    if (directed_checked == 0) fail("no directed context checked against the conditions");
 
     if (latency_worst > LLL_LAT_MAX)
       fail($sformatf("latency %0d above %0d", latency_worst, LLL_LAT_MAX));
