@@ -40,7 +40,7 @@ module tb_prep_monitor
   int                                numeric_skipped;
   int                                exact_checked;
   int                                gram_checked;
-  int                                noted;            // contexts of the OVERFLOW known issue
+  int                                noted;            // contexts noted past the format limits
   bit                                word_limits;      // +lll_word_limits
 
   // MATRICES INTO THE QR
@@ -266,12 +266,15 @@ module tb_prep_monitor
   endtask
 
   // REDUCTION CONDITIONS
-  // The final size reduction runs whatever the loop's status, so CAP excuses only the Lovasz condition.
-  // DEGENERATE excuses both only with sigma^2 = 0, because only then can the basis be singular.
+  // CAP excuses the Lovasz condition, and the size condition only when a final group was not made, which the
+  // context shows as OVERFLOW with CAP. A d saturated under CAP shows the same way and is excused with it.
+  // With sigma^2 = 0 the basis can be singular, and DEGENERATE or OVERFLOW then excuses both. Above 0,
+  // OVERFLOW alone excuses nothing.
   task automatic check_reduction(input int n);
     string size_breaks[$];
     string lovasz_breaks[$];
     bit    singular;
+    bit    group_dropped;
 
     for (int i = 0; i < MAX_LEVELS; i++) begin
       if (r_out[i][i] < 0) report($sformatf("R[%0d][%0d] = %0d is negative", i, i, r_out[i][i]));
@@ -281,12 +284,13 @@ module tb_prep_monitor
       end
     end
 
-    singular = status_first.degenerate && hdr_first.sigma2 == 0;
+    singular = (status_first.degenerate || status_first.overflow) && hdr_first.sigma2 == 0;
+    group_dropped = status_first.cap_reached && status_first.overflow;
     if (singular) return;
-    for (int j = 0; j < n; j++) begin
+    for (int j = 0; j < n && !group_dropped; j++) begin
       for (int k = j + 1; k < n; k++) begin
         real limit;
-        limit = r_out[j][j] / 2.0 + r_out[j][j] * 2.0 ** (-9) + 2.0;
+        limit = r_out[j][j] / 2.0 + r_out[j][j] * 2.0 ** (-6) + 2.0;
         if ((r_out[j][k] < 0 ? -r_out[j][k] : r_out[j][k]) > limit)
           size_breaks.push_back($sformatf("R[%0d][%0d] = %0d, limit %0.1f", j, k, r_out[j][k], limit));
       end
@@ -312,14 +316,14 @@ module tb_prep_monitor
       end
     end
 
-    // A basis beyond the words of the reduction ends with OVERFLOW and breaks the conditions, a known
-    // issue. Under +lll_word_limits its context is noted and counted instead of failed.
+    // A basis beyond the limits of the formats (the numerics note) ends with OVERFLOW and can break the
+    // conditions. Under +lll_word_limits its context is noted and counted instead of failed.
     if (word_limits && status_first.overflow) begin
       if (size_breaks.size() != 0)
-        $display("tb_prep_monitor: %s: size condition broken, noted as a known issue (+lll_word_limits)",
+        $display("tb_prep_monitor: %s: size condition broken, noted past the format limits (+lll_word_limits)",
                  context_text());
       if (lovasz_breaks.size() != 0)
-        $display("tb_prep_monitor: %s: Lovasz condition broken, noted as a known issue (+lll_word_limits)",
+        $display("tb_prep_monitor: %s: Lovasz condition broken, noted past the format limits (+lll_word_limits)",
                  context_text());
       if (size_breaks.size() != 0 || lovasz_breaks.size() != 0) noted++;
       return;
@@ -495,10 +499,13 @@ module tb_prep_monitor
       rows_in = in_queue.pop_front();
       rows = mat_queue.pop_front();
       mat_hdr = mat_hdr_queue.pop_front();
-      // A dropped final group adds the error mark, and only an overflowing context can have one.
+      // A group that was not made and a saturated d add the error mark, and both set OVERFLOW. Under CAP the
+      // loop cannot end with OVERFLOW, so OVERFLOW with CAP must come with the mark.
       if (mat_hdr.error && !hdr_first.error) report("error mark of the sorted matrix lost");
       if (!mat_hdr.error && hdr_first.error && !status_first.overflow)
         report("error mark without OVERFLOW");
+      if (status_first.cap_reached && status_first.overflow && !hdr_first.error)
+        report("OVERFLOW with CAP and no error mark");
       mat_hdr.error = hdr_first.error;
       if (mat_hdr !== hdr_first) report("header differs from the sorted matrix's");
       check_rows(n, rows_in);

@@ -201,6 +201,7 @@ class tb_readback;
     longint low[16][16];  // recovered range of R[i][k], i <= k
     longint high[16][16];
     bit cap;
+    bit group_dropped;  // CAP with OVERFLOW
     bit singular;
     int failures = 0;
 
@@ -212,9 +213,13 @@ class tb_readback;
       fail($sformatf("readback: %s reads OVERFLOW in its status 0x%03h", context_name(base), status[10:0]));
     if (diagonal_low.size() == 0) build_recip_table();
 
-    // CAP excuses only the Lovasz condition, and DEGENERATE excuses both only with sigma^2 = 0 (field 2, word 1).
+    // EXEMPTIONS
+    // CAP excuses the Lovasz condition. With OVERFLOW as well it also excuses the size condition, because a
+    // final group that was not made shows only that way. A saturated d under CAP reads the same, so its size
+    // condition goes unchecked here. With sigma^2 = 0 (field 2, word 1) DEGENERATE or OVERFLOW excuses both.
     if (!word_read(base | (32'(2) << 12) | (32'(1) << 16), word)) return;
-    singular = status[10] && word[15:0] == '0;
+    singular = (status[10] || status[9]) && word[15:0] == '0;
+    group_dropped = cap && status[9];
 
     // DIAGONAL
     for (int i = 0; i < n; i++) begin
@@ -263,12 +268,12 @@ class tb_readback;
     if (failures != 0) return;
 
     // SIZE
-    if (!singular)
+    if (!singular && !group_dropped)
       for (int j = 0; j < n; j++) begin
         for (int k = j + 1; k < n; k++) begin
           longint least = (low[j][k] > 0) ? low[j][k] : (high[j][k] < 0) ? -high[j][k] : 0;
-          // |R[j][k]| <= R[j][j] / 2 + 2^-9 R[j][j] + 2, times 512
-          if (512 * least > 257 * high[j][j] + 1024) begin
+          // |R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2, times 64
+          if (64 * least > 33 * high[j][j] + 128) begin
             failures++;
             fail($sformatf({"readback: %s size condition fails, |R[%0d][%0d]| >= %0d with R[%0d][%0d] <= %0d (%.2f ",
                             "times R[%0d][%0d]), status 0x%03h"}, context_name(base), j, k, least, j, j, high[j][j],

@@ -49,6 +49,9 @@ class tb_tests;
         env.run_script();
       end
       "lll_word_limits": lll_word_limits();
+      "lll_equal_columns", "lll_loop_row", "lll_strong_pair", "lll_capped_group", "lll_wide_row_codes",
+          "lll_one_cleanup", "lll_d_saturated":
+        lll_directed(name);
       "hard_reset_sweep": hard_reset_sweep();
       "reset_first_cycle": script("reset_first_cycle");
       "status_edges": status_edges();
@@ -84,6 +87,20 @@ class tb_tests;
     env.re_after_readback = 1;
     env.readback.check_conditions = 1;
     env.readback.overflow_allowed = 0;
+    env.run_script();
+    if (env.readback.contexts_conditioned != env.tcase.pushes.size())
+      fail($sformatf("conditions checked on %0d contexts of %0d jobs", env.readback.contexts_conditioned,
+                     env.tcase.pushes.size()));
+  endtask
+
+  // DIRECTED REDUCTION CHANNELS
+  // One job alone from reset, read back whole with s_re held, then its REs. The conditions are checked on R as
+  // read back with the exemptions of the numerics note, and the status word must equal the model's, so these
+  // tests allow OVERFLOW where the model has it.
+  task automatic lll_directed(string name);
+    if (!env.load_case(name)) return;
+    env.re_after_readback = 1;
+    env.readback.check_conditions = 1;
     env.run_script();
     if (env.readback.contexts_conditioned != env.tcase.pushes.size())
       fail($sformatf("conditions checked on %0d contexts of %0d jobs", env.readback.contexts_conditioned,
