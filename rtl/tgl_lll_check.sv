@@ -621,12 +621,12 @@ module tgl_lll_check
       lovasz_broken = !lovasz_excused && !lovasz_met(out_data, levels_of(int'(out_hdr.layers)));
       if (size_broken)
         $display(
-            "tgl_lll_check: %s: size condition broken, noted as a known issue (+lll_word_limits)",
+            "tgl_lll_check: %s: size condition broken, noted at a limit of the formats (+lll_word_limits)",
             context_text()
         );
       if (lovasz_broken)
         $display(
-            "tgl_lll_check: %s: Lovasz condition broken, noted as a known issue (+lll_word_limits)",
+            "tgl_lll_check: %s: Lovasz condition broken, noted at a limit of the formats (+lll_word_limits)",
             context_text()
         );
       if (size_broken || lovasz_broken) contexts_noted <= contexts_noted + 1;
