@@ -439,6 +439,9 @@ PNR_RESET_WHEN_lll_loop := reduce_we=reduce_k,reduce_r_col,reduce_t_col,reduce_t
 # unit of its own because it times the loop alone, apart from the arrays and their multiplexers.
 PNR_PINS_lll_loop := syn/pnr/lll_loop_pins.tcl
 PNR_PIN_TRACKS_lll_loop := 1
+# Hold repair before routing left one input path from r 4 ps short at WC, so timing is repaired
+# again on the extracted routes, with a margin of 5 ps.
+PNR_ROUTED_HOLD_MARGIN_lll_loop := 5
 
 # Final size reduction shared by both engines. The reset idles both engines with their flags clear
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
