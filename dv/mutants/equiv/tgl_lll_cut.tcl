@@ -14,13 +14,15 @@ yosys flatten
 
 # ARITHMETIC CUT
 # These registers hold every data value that reaches a control decision: the terms of the Lovasz
-# test, the overflow terms, the singular flag and the saturation of a rotated row. A free input takes
+# test, the overflow terms, the singular and zero-pair flags, the range flag of a rotated row and
+# the saturation of a rotated d, which sets the overflow status and mark_error. A free input takes
 # any value the arithmetic could produce, so a property proved with it holds for the loop. The two
 # copies of a miter share the inputs, which is exact until their control first differs, and the
 # miter proves that it never does. The combinational rho^2 is not cut itself, because the process
 # that computes it also reads it.
 yosys cd tgl_lll_loop
-foreach wire {s5_mu_zero s5_range_over s5_singular s5_a2 s5_c2 s5_b3 x2_saturates} {
+foreach wire {s5_mu_zero s5_range_over s5_singular s5_pair_zero s5_a2 s5_c2 s5_b3 x2_over \
+    swap_d_saturates} {
   yosys rename $wire cut_$wire
 }
 yosys expose -input w:cut_*

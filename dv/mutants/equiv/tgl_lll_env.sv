@@ -8,7 +8,7 @@ module tgl_lll_env
     input  logic               start,
     input  logic [COUNT_W-1:0] n,
     input  logic [  CAP_W-1:0] cap,
-    input  logic [        1:0] state,   // of the original copy
+    input  logic [        2:0] state,   // of the original copy
     output logic               settled  // out of the first reset
 );
 
@@ -31,14 +31,15 @@ module tgl_lll_env
   // CONTEXT
   // The engine starts the loop once per context, after the loop is done, and holds the header of
   // the context until the next one loads. A header of more than 8 layers gives n = 16.
-  localparam logic [1:0] LOOP_RUN = 2'd1;  // encodings of tgl_lll_loop
-  localparam logic [1:0] LOOP_SWAP = 2'd2;
+  localparam logic [2:0] LOOP_RUN = 3'd1;  // encodings of tgl_lll_loop
+  localparam logic [2:0] LOOP_SWAP = 3'd2;
+  localparam logic [2:0] LOOP_CLEAN = 3'd3;
 
   logic               running;
   logic [COUNT_W-1:0] n_q;
   logic [  CAP_W-1:0] cap_q;
 
-  assign running = state == LOOP_RUN || state == LOOP_SWAP;
+  assign running = state == LOOP_RUN || state == LOOP_SWAP || state == LOOP_CLEAN;
 
   always_ff @(posedge clk) begin
     n_q   <= n;
