@@ -197,7 +197,7 @@ s_apr TLAST early or late                        as for s_re, APR_EARLY_LAST or 
 unmapped register address                        SLVERR, reads return 0
 ===============================================  ===================================================================
 
-``tuser[8]`` is set on every beat of an erased RE, on every beat of an RE whose context is marked in error, and on the last beat of a job that had a framing error on any stream, or of a detect or store job with an RE on a context marked in error. A context is marked in error when its matrix had a framing error, or when its final size reduction did not make one of its groups (``doc/numerics.rst``, Final size reduction). Framing recovers at every TLAST, so the next job is correct.
+``tuser[8]`` is set on every beat of an erased RE, on every beat of an RE whose context is marked in error, and on the last beat of a job that had a framing error on any stream, or of a detect or store job with an RE on a context marked in error. A context is marked in error when its matrix had a framing error, when its lattice reduction did not make a group of a clean-up or of its final size reduction, or when a swap of the reduction saturated its displacement (``doc/numerics.rst``, Lattice reduction, Status). Framing recovers at every TLAST, so the next job is correct.
 
 An erased RE of a store job writes an erasure mark into its window entry instead of a candidate list. A rescore job outputs LLR 0 with ``tuser[8]`` set for every RE whose entry carries the mark, so the lists of an older transport block left in the window are never rescored as if they were current.
 

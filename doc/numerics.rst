@@ -127,7 +127,7 @@ Lattice reduction
 
 The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. The loop holds every ``R`` entry in 18 bits (``[-131072, 131071]``) and the diagonal in 16 bits. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
 
-The loop is the LLL loop that size reduces column ``k`` only by column ``k-1``. The size reductions by the lower columns do not change the Gram-Schmidt diagonal or any swap decision, so they are left to the final size reduction. The entries above row ``k-1`` can then grow with the swaps. When an update would take a word out of its range, the loop first size reduces every column (a clean-up) and then repeats the pass, so that a word limit never ends the reduction short of its conditions.
+The loop is the LLL loop that size reduces column ``k`` only by column ``k-1``. The size reductions by the lower columns do not change the Gram-Schmidt diagonal or any swap decision, so they are left to the final size reduction. The entries above row ``k-1`` can then grow with the swaps. When an update would take a word out of its range, the loop first size reduces every column (a clean-up) and then repeats the pass, so that the growth of these entries does not end the reduction short of its conditions. The limits of the formats that remain are listed below.
 
 Size reduction of column ``k`` by column ``j`` (``j < k``)
     1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``. A zero ``R[j][j]`` with a nonzero ``R[j][k]`` sets DEGENERATE, because column ``k`` then cannot be size reduced.
@@ -178,7 +178,7 @@ The loop
 Final size reduction
     After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 20 bits (``[-524288, 524287]``), because a group can push the rows above its own out of 18 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
 
-    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 20 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value whenever every group was made. A clean-up ends with the same words, in 18 bits, and the loop goes on from them.
+    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 20 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value whenever every group was made. A clean-up leaves every word as its low 18 bits, which is its value whenever every group was made, and the loop, or after a dropped group the final size reduction, goes on from these words.
 
 Status
     ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written. A context with a group that was not made, in a clean-up or in the final size reduction, or with a saturated ``d``, is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside its words.
@@ -199,11 +199,13 @@ Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made. The reciprocal of a diagonal near the top of S5.10 holds about 10 significant bits, and a group can start from an entry up to 16 times its diagonal, so ``mu`` can round to the integer beside the nearest one within ``2^-6 R[j][j]``;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made. The ``2^-6`` term allows for the precision of the reciprocal (below);
     * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set or the basis is singular;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
-    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``. The extended channel has linearly independent columns for every ``sigma^2`` above 0, so only a basis at ``sigma^2 = 0`` can be singular. There the QR rounds the diagonal of a dependent column to a few LSB rather than to 0, and the reduction then needs a multiplier far above 127. A context at ``sigma^2 = 0`` therefore counts as singular when DEGENERATE or OVERFLOW is set. At any ``sigma^2`` above 0, OVERFLOW excuses neither condition.
+    The reciprocal of a diagonal near the top of S5.10 is only good to about ``2^-9``, so ``mu`` can round to the integer beside the nearest one. Two states show what this allows, although no channel of ``make lll-survey`` has reached them: a group that starts from an entry about 15.5 times such a diagonal leaves it above the size tolerance, and a final group can turn a reduced ``R[k-1][k]`` just above ``b/2`` into the value just below ``-b/2``, which breaks the Lovasz tolerance at ``k`` when the loop's test there was close.
+
+    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``. The extended channel has linearly independent columns for every ``sigma^2`` above 0, so only a basis at ``sigma^2 = 0`` can be singular. There the QR rounds the diagonal of a dependent column to a few LSB rather than to 0, and the reduction then needs a multiplier far above 127. A context at ``sigma^2 = 0`` therefore counts as singular when DEGENERATE or OVERFLOW is set. The checks cannot tell such a basis from a full-rank one at a limit of the formats, so this exemption also covers the latter at ``sigma^2 = 0``. At any ``sigma^2`` above 0, OVERFLOW excuses neither condition.
 
 Bounds
 ------
@@ -296,7 +298,7 @@ A store job writes, for each of its REs, one window entry at ``(window base + RE
 * for each of the ``K`` candidate positions in list order: a valid flag, the bits of every sorted layer (``L * Qm`` bits, as in LLR step 4), and ``D = usat(m' - m'_best, 24)``, where ``m'_best`` is the smallest ``m'`` of the RE's valid candidates;
 * the LLR scale ``SC`` of the RE, the permutation, ``L``, the modulation and ``K``;
 * the erasure mark, set for an RE that the store job output as an erasure. Such an entry carries no list;
-* the error mark, set for an RE whose LLRs left with ``tuser[8]`` because its context was marked in error (a framing error of its matrix, or a group that its final size reduction did not make).
+* the error mark, set for an RE whose LLRs left with ``tuser[8]`` because its context was marked in error (see Lattice reduction, Status).
 
 Each entry also has a valid bit. ``rst_n`` and a soft reset clear every valid bit, and a store write sets it.
 
