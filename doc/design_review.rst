@@ -228,3 +228,63 @@ The reset registers of the units, the 18-bit words of the final size reduction, 
      - minor
      - The latency has a floor of 44 cycles, and an event phase sends contexts at planned slot waits.
      - ``unit_lll`` at every vector seed.
+
+Review of the reduction's word limits
+-------------------------------------
+
+The reduction was reviewed again against the rule that it meets its size and Lovasz conditions unless its cap is reached. The review worked channels through the numerics note bit for bit, and each failing channel below is now a test. The fixes were tried on a bit-true script of the note over random populations before the RTL was written, and the plan was not reviewed apart from its writing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RC9
+     - A basis at ``sigma^2 > 0`` with two equal columns ends DEGENERATE with the Lovasz condition broken, because the loop stopped on any due swap with ``a^2 + c^2`` below ``2^10``, which the extended channel meets at high SNR (2 layers on 10 ports at ``sigma^2`` code 6).
+     - serious
+     - A due swap stops only when ``a = c = 0``, which needs ``sigma^2 = 0``. Below ``2^10`` the Givens inputs are scaled by ``2^5``.
+     - ``lll_equal_columns`` on full and noiter, checked from the readback, and the scaled-swap assertion and cover point of the reduction checker.
+   * - RC10
+     - An 8 x 8 64-QAM channel at the default cap ends with OVERFLOW after 11 swaps and the Lovasz condition broken, because the loop reduces column ``k`` only by column ``k-1`` and an entry above grows past 16 bits. A strong 2-layer channel on 2 ports does the same after 4 swaps, and so do several percent of channels whose entries span the 16-bit range.
+     - serious
+     - The loop holds R in 18 bits, and a size reduction or swap that would still leave its range first runs a clean-up, the final size reduction's groups, and repeats the pass. The inverse square root takes 6 cycles instead of 12, which pays for one clean-up within the preparation bound at the default cap.
+     - ``lll_loop_row``, ``lll_strong_pair`` and ``lll_one_cleanup`` on full and noiter, ``unit_lll`` with its clean-up events, and ``make lll-survey`` on the uniform and near-full-scale populations.
+   * - RC11
+     - A swap whose rotation saturated the displacement was refused, so the loop ended short of its conditions on a basis it could reduce.
+     - serious
+     - The swap is made, and the context is marked OVERFLOW and in error, because its displacement no longer matches the basis.
+     - ``lll_d_saturated`` on full and noiter, and the displacement assertion of the reduction checker.
+   * - RC12
+     - A capped context whose final size reduction drops a group for a ``T`` entry breaks the size condition, while CAP was said to excuse only the Lovasz condition.
+     - minor
+     - The numerics note states it. An unreduced basis can need ``T`` outside S7.0 to be size reduced, so CAP excuses the size condition too when a group was not made.
+     - ``lll_capped_group`` on full and noiter, and the exemptions of the checker, the monitor and the readback check.
+   * - RC13
+     - A diagonal at the top of S5.10 with ``a = 0`` rounded past 16 bits in its own swap, so the swap was refused after every clean-up. The size tolerance of ``2^-9 R[j][j]`` was also tighter than the reciprocal of such a diagonal allows.
+     - serious
+     - The Givens pair is clamped to 1.0, and the size tolerance is ``2^-6 R[j][j] + 2`` to allow for the reciprocal's precision. The tolerance does not cover every state the words allow (RC15).
+     - ``unit_lll`` with its diagonal-round context, and the model's directed tests.
+   * - RC14
+     - A 2-layer channel on 2 ports with a column of norm 0.05 nearly parallel to one of norm 10, at ``sigma^2 = 2^-10``, needs a multiplier of about 145 in its final size reduction. Both groups are dropped, and the context leaves with OVERFLOW and the size condition broken.
+     - serious
+     - None in this change. No LLL-reduced basis of this channel has ``T`` within S7.0, so meeting the rule needs wider ``T``, ``T^-1`` and multipliers in the context and the LLR unit. The numerics note lists it under the limits of the formats, the context is marked in error, and the README lists it as a known issue.
+     - ``lll_format_limit`` on full and noiter (this channel) and ``ctx_readback`` and ``irq_errors`` (the model's overflow channel), all under ``+lll_word_limits``, which notes such contexts instead of failing them and still checks them bit-exact and their error mark.
+   * - RC15
+     - The reciprocal of a diagonal near 32767 is good to about ``2^-9``, so a group starting from an entry 15.5 times the diagonal leaves it above the size tolerance, and a final group can flip a reduced ``R[k-1][k]`` just above ``b/2`` and break a close Lovasz test. Both are shown on reduction states, not on a channel.
+     - serious
+     - None in this change. A normalized reciprocal for ``mu`` would remove it. The numerics note states the effect, and the README lists it as a known issue.
+     - ``make lll-survey`` (no such break in its populations).
+   * - RC16
+     - At ``sigma^2 = 0`` the rule that OVERFLOW marks a singular basis also excuses a full-rank basis at a limit of the formats.
+     - minor
+     - The numerics note states that the exemption covers both, because the checks cannot tell them apart.
+     - None.
+   * - RC17
+     - The interface note listed only a framing error and a dropped final group as causes of the error mark.
+     - minor
+     - The interface note lists every cause and refers to the numerics note.
+     - ``lll_d_saturated`` and ``lll_one_cleanup`` check ``tuser[8]`` against the model.
