@@ -20,18 +20,30 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it, and every source keeping a beat that is not taken until ``rst_n`` falls (``dv/tb/tb_port_checker.sv``). Ingress sees a beat withdrawn at ``rst_n`` a cycle before its own reset, so its checker allows a held beat to change or go only in the cycle before that reset;
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
-* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances and exemptions, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker (``rtl/tgl_lll_check.sv``) asserts the two conditions on every context with the same exemptions;
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range and the identity past the job's levels, the swap count within the cap, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances and exemptions, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, the error mark of the matrix kept, a mark added only with OVERFLOW and always present with CAP and OVERFLOW together, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker asserts the conditions with the same exemptions and the rules of the unit itself (below);
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer in a cycle with ``rst_n`` low or in the first cycle with ``rst_n`` high after it, a register access offered in that first cycle is taken exactly in the next one, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits, and the a priori side ending and waiting only on handed-over rescore jobs (``rtl/*_check.sv``).
 
-OVERFLOW excuses neither condition. A basis whose reduction needs ``T`` or ``T^-1`` entries beyond 127, ``|mu|`` above 127 or a loop word of R beyond 16 bits ends with OVERFLOW, and its R can break the size or Lovasz condition, which is a known issue of the README. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
+The reduction checker (``rtl/tgl_lll_check.sv``, with ``rtl/tgl_lll_clean_check.sv`` for each engine) is bound into every simulation of the reduction, the unit test included. It asserts:
 
-* ``lll_cap``, ``lll_degenerate``, ``lll_swap_saturates``, ``lll_wide_row``, ``ctx_readback`` and ``irq_errors`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_PLUSARGS_NAME`` in ``dv/tb/tb.mk`` gives a top-level test its plusargs);
+* the stream rules: beats held while stalled on both sides, the beat order, one header through each context, contexts out in arrival order with the header they came with, and each engine's output released only in its turn;
+* the loop: no swap dropped or lost by the Q log and the log within its depth, one writer of an engine's state per cycle, no iteration in loop stage 2 or 4 when one resolves, and the reciprocals exactly 6 cycles after their swap;
+* swaps: the Lovasz test with ``a`` inside 16 bits, every due swap started, none started with ``a = c = 0`` and such a swap due only at ``sigma^2 = 0``, one swap outstanding at a time and each one made or refused, ``d`` after a swap equal to its rotation by the logged Givens pair, and the new diagonal inside ``[0, 32767]``;
+* clean-ups: one starts only on a word limit of the loop and only while the cap leaves one (``max(1, ceil(C / 16))`` at cap ``C``), the loop never goes on past a word limit without its clean-up or after a limit or a dropped group ended it, the loop writes no array during a clean-up, no swap or reciprocal is outstanding when the final size reduction starts, the clean-up ends in the cycle after the final unit is done, and its overflow equals its dropped groups;
+* the final size reduction: every group resolved, 4 cycles apart, one group committed at a time over both engines, R changed during a run only by a group write and never by the loop, row ``j`` inside 16 bits after its group, the unit's overflow equal to its dropped groups, and every entry inside 16 bits at the end of a run that made every group;
+* the error mark and OVERFLOW: the mark is that of the matrix, of a group dropped in a clean-up or in the final size reduction, or of a saturated ``d``, and OVERFLOW is that of a dropped group, a saturated ``d`` or a loop that ended on a word limit;
+* the results: ``T`` and ``T^-1`` inside ``[-127, 127]``, R upper triangular with a non-negative diagonal, the swap count within the cap, the size and Lovasz conditions, and ``LLL_LAT_MAX`` from the last beat in to the last beat out for a context with a cap of at most 16 when no stall and no context with a larger cap could have held it behind the one ahead.
+
+The exemptions are those of the numerics note. CAP excuses the Lovasz condition, and with a group not made also the size condition. At ``sigma^2 = 0`` DEGENERATE or OVERFLOW excuses both, because only there can the basis be singular. At any ``sigma^2`` above 0, OVERFLOW excuses neither. The checker sees the dropped groups. The monitor and the readback check see only the status, so they take CAP with OVERFLOW for a dropped group, which also excuses the size condition of a ``d`` saturated under CAP.
+
+A basis past a limit of the formats (numerics note, Limits of the formats) ends with OVERFLOW and can break a condition that nothing excuses. The README lists this under Known issues. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
+
+* ``lll_cap``, ``lll_degenerate``, ``lll_swap_saturates``, ``lll_wide_row``, ``ctx_readback``, ``irq_errors``, ``lll_corner``, ``rank_deficient`` and ``lll_format_limit`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_WORD_LIMIT_TESTS`` in ``dv/tb/tb.mk`` gives the reason for each, and ``TB_PLUSARGS_NAME`` gives a top-level test its plusargs);
 * ``unit_lll`` (``dv/unit/lll/unit.mk``).
 
-With the plusarg, a context with OVERFLOW and neither CAP nor DEGENERATE that breaks a condition is not failed. The monitor and the reduction checker each print a note that names the context, its status and the broken condition, count the context, and print the count at the end of the test. Without the plusarg such a context fails. A context without OVERFLOW that breaks a condition always fails. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
+With the plusarg, the checker notes a broken condition instead of failing it when the context reached a limit, that is, a group was not made or the loop ended on a word limit. A saturated ``d`` alone is not a limit, because it leaves both conditions to hold. The monitor notes a broken condition on any context with OVERFLOW. Each prints a note that names the context, its status and the broken condition, counts the context, and prints the count at the end of the test. Without the plusarg such a context fails, and a context without OVERFLOW that breaks a condition fails either way. The readback check of the conditions (Context readback) takes no plusarg, so ``lll_format_limit`` runs without it. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
 
 A cycle watchdog ends a test that makes no progress.
 
@@ -48,18 +60,10 @@ unit_qrd         random matrices at every layer and port count at full rate, wit
                  full scale), against the model's QR, with interval and latency asserted
 unit_kbest       full-rate runs over every K, L and modulation, ties, centers outside the
                  bounds, narrow and shifted bounds, bit-exact lists and per-stage latency
-unit_lll         the reduction unit against the model on contexts over every layer count,
-                 modulation, sigma^2 from 0 up, caps 0, 1, 16 and 255, cap-heavy, equal-column,
-                 zero and overflowing channels, zero-column channels at sigma^2 = 0 that end
-                 both capped and degenerate, the 8-layer channel of ``lll_word_limits`` at
-                 every modulation, which must end without OVERFLOW and CAP, a given R whose
-                 row with a zero diagonal leaves 16 bits in the final size reduction, the
-                 header of every context with its error mark, contexts searched for the
-                 longest loops, at full rate and back to back, with backpressure, a reset and
-                 a datapath reset in mid-traffic, the reduction monitor on every context, and
-                 the latency of every timed context required to equal the formula of its
-                 events (doc/design.rst), with each event timed at least once and the bound
-                 checked against its budget
+unit_lll         the reduction unit against the model, every beat, status and header, in six
+                 phases, with the reduction monitor on every context, both conditions on the
+                 directed contexts and the latency of every paced context against the formula
+                 of its events (Reduction unit test, below)
 unit_rotllr      rotation and LLR units against the model on random contexts and lists, the LLR
                  unit with and without reduction and store (random unimodular T)
 unit_lll_strict  ``unit_lll`` at the same seed without ``+lll_word_limits``, listed in
@@ -122,9 +126,48 @@ the package lowered from 64 to 32 (the credits must be a power of two).
 
 ``make model-full`` runs the model's long set outside CI. Besides thousands of reduction channels and sweeps at cap 255, it runs every case that needs no iterative pass in a model configuration with neither the reduction nor the iterative pass. That configuration only exercises the model's own paths and is not a shipped build.
 
-The model's reduction tests (``dv/model/tests/test_lll.py``) check the size and Lovasz conditions on every run of their channel populations, with the exemptions of the numerics note and no others, and the double-precision reduction is held to the same conditions. Directed forms of R cover a final group that takes a row above it past 16 bits while a lower group brings it back, a group that would leave 18 bits, and a row with a zero diagonal that stays outside 16 bits and leaves as its low 16 bits. A skipped group must leave its row as the groups above left it, and the element loop must skip the same groups on every run of the populations (``test_error_mark.py``, where the error mark of such a context is also followed into the REs, the last beat and the window entries of a top-level job). The channel of ``lll_word_limits`` must take 16 swaps and meet both conditions without OVERFLOW at every modulation. The element-by-element loop of ``lll_reference.py`` is written separately from the model and must agree with it on every field and flag.
+The model's reduction tests (``dv/model/tests/test_lll.py``) check the size and Lovasz conditions on every run of their channel populations, with the exemptions of the numerics note, and the double-precision reduction is held to the same conditions. A break outside the exemptions is accepted only from a run that ends with OVERFLOW at a limit of the formats that the note lists and that marks its context in error. The test finds the limit by running the reduction again under the record of refused updates of ``dv/model/lll_survey.py``. Directed forms of R cover a final group that takes a row above it past 16 bits while a lower group brings it back, a group that would take a row above it past 20 bits, and a row with a zero diagonal that stays outside 16 bits and leaves as its low 16 bits. ``test_lll_directed.py`` holds the channels of the first seven directed top-level tests (Top-level tests) and two more to their flags and loop ends, and to both conditions where nothing excuses them. It also covers the Givens pair scaled below ``rho2 = 2^10``, the 18-bit word limit of the loop and the 16-bit limit of a new diagonal, a clean-up that repeats its pass and one that ends the loop on a dropped group, the clean-ups of each cap, and a swap that saturates ``d``, which marks the context. A skipped group must leave its row as the groups above left it, and the element loop must skip the same groups on every run of the populations (``test_error_mark.py``, where the error mark of such a context is also followed into the REs, the last beat and the window entries of a top-level job). The channel of ``lll_word_limits`` must take 16 swaps and meet both conditions without OVERFLOW at every modulation. The element-by-element loop of ``lll_reference.py`` is written separately from the model and must agree with it on every field and flag.
 
-Contexts that end with OVERFLOW can break the conditions, because the update or swap that overflowed is not made. In the long set, 90 of the 2,400 contexts at a cap of 255 do so (60 break the size condition and 71 the Lovasz condition), so ``make model-full`` fails in ``test_size_condition[full]`` and ``test_lovasz_condition[full]``. ``unit_lll`` notes 17 of its 252 checked contexts at vector seed 1 under ``+lll_word_limits``, all of them with OVERFLOW, while the unit's output equals the model's on every context, and ``unit_lll_strict`` fails on the same 17 (``make run-unit_lll run-unit_lll_strict``). Both are known issues of the README.
+Reduction unit test
+~~~~~~~~~~~~~~~~~~~
+
+``unit_lll`` drives the reduction unit alone with the QR beats, headers and sorted channels that ``dv/unit/lll/lll_vectors.py`` writes from the model, and compares every output beat, its status and the outgoing header, error mark included, with the model's. The reduction monitor checks every context as it does at the top level, and the reduction checker is bound in. A context planned for a flag or an event (CAP, OVERFLOW, a clean-up and so on) is drawn again until the model shows it, so every run holds the cases it was planned with. The contexts run in six phases:
+
+==============  ===========================================================================
+Phase           Contexts and traffic
+==============  ===========================================================================
+random          every layer count with every modulation, ``sigma^2`` codes from 0 to 65535
+                and caps 0, 1, 16 and 255, cap-heavy channels that reach caps 0, 1 and 16,
+                equal and zero columns at ``sigma^2 = 0``, zero and full-scale channels,
+                zero columns that end both capped and degenerate, the channel of
+                ``lll_word_limits`` at every modulation (required to end without OVERFLOW
+                and CAP), a given R whose row with a zero diagonal leaves 16 bits in the
+                final size reduction, and overflowing contexts, two with a displacement near
+                full scale. The input has random gaps and the output random backpressure
+                with holds of up to 200 cycles
+interval        24 cap-heavy 8-layer channels at cap 16 with at least 46 loop passes, the
+                four longest loops of 96 further draws, random contexts, the directed
+                contexts, and contexts that saturate ``d``, keep or drop the groups of a
+                clean-up, or drop final groups, at one matrix per 336 cycles
+back_to_back    24 slow and 8 random contexts without gaps
+hard_reset      12 random contexts, the third cut by ``rst_n`` during its input
+datapath_reset  the same with the datapath reset
+events          one-layer contexts and a two-layer context that swaps at ``k = 1``, each sent
+                so that its final size reduction meets a planned slot wait, and the channel
+                of ``lll_one_cleanup`` four times with its clean-up placed at each slot wait
+==============  ===========================================================================
+
+The directed contexts are the channels of ``lll_equal_columns``, ``lll_loop_row``, ``lll_strong_pair``, ``lll_capped_group``, ``lll_wide_row_codes``, ``lll_one_cleanup`` and ``lll_d_saturated`` and two of the unit's own. In ``diagonal_round`` the QR saturates ``R[0][0]``, and the clamp of the Givens pair keeps the new diagonal of a later swap inside 16 bits, so that swap is made. In ``swap_cleanup`` a swap rotates a word past the loop's 18 bits, and the clean-up that follows makes every group. Each directed context comes in without the error mark and must meet both conditions, with the note's exemptions, whatever the plusargs.
+
+The testbench times every context of the interval, back-to-back and event phases. It walks the model's loop passes with the engine and slot phase of the context and requires it to leave exactly when the formula of ``doc/design.rst`` (Reduction latency) says, or exactly 42 cycles after the context ahead when that is later. An event context must also meet its planned slot wait. The test further requires:
+
+* for every context with a cap of at most 16, the formula at the longest slot waits within the bound of its cap, and that bound at the default cap within the 578 cycles that the preparation limit of 1,024 cycles leaves after the 442 cycles before the reduction and the 4 after it;
+* the worst latency at the default cap within ``LLL_LAT_MAX``, and the interval over the back-to-back contexts within 336 cycles;
+* among the timed contexts, at least one swap at ``k = 1``, one above, one reciprocal wait, one swap past the loop's words, one final group above group 0 not made, one clean-up, one clean-up that drops a group, clean-up slot waits 1 and 3, a final slot wait of 3, one context at the unload floor, one scaled swap and one saturated ``d``;
+* among all contexts, CAP at caps 0, 1 and 16, OVERFLOW, DEGENERATE, and CAP with DEGENERATE;
+* 2 to 8 contexts lost to the two resets, every other context checked, and the monitor checking the same contexts and failing none.
+
+At vector seed 1 the run checks 274 of its 278 contexts, all equal to the model, and 4 are lost to the resets. Under ``+lll_word_limits`` the checker and the monitor each note 6 contexts, all with OVERFLOW, a dropped group and ``sigma^2`` code 16, and ``unit_lll_strict`` fails on the same 6 (``make run-unit_lll run-unit_lll_strict``).
 
 Top-level tests
 ---------------
@@ -262,22 +305,40 @@ lll_reset_prep                         rst_n and then a soft reset, each while a
                                        preparation
 lll_zero_column                        zero channel columns at sigma^2 = 0 in 3, 4 and 8 layers, which end
                                        DEGENERATE, then a clean job
-lll_swap_saturates                     four DFT-like channels on 16 ports whose next swap would saturate R,
-                                       which end with OVERFLOW, the 256-QAM one with its REs marked because
-                                       its final size reduction skips a group, then a clean job (the cases of
-                                       ``lll_zero_column`` and ``lll_swap_saturates`` are written by
-                                       ``dv/tests/lll_given_channels.py``)
+lll_swap_saturates                     four DFT-like channels on 16 ports at sigma^2 = 1e-3, kept from draws
+                                       whose next swap would saturate R. The QPSK and 256-QAM contexts drop a
+                                       final group and the 16-QAM one ends on a clean-up that drops a group,
+                                       each with OVERFLOW and its REs marked, and the 64-QAM one ends without
+                                       a flag. Then a clean job (the cases of ``lll_zero_column`` and
+                                       ``lll_swap_saturates`` are written by ``dv/tests/lll_given_channels.py``)
 lll_word_limits                        one directed 8-layer channel on 8 ports at sigma^2 code 8 and cap 16,
                                        which takes 16 swaps and must end without OVERFLOW, at 256-QAM, QPSK,
                                        16- and 64-QAM in turn, each context read back whole with s_re held
                                        and the size and Lovasz conditions checked on R as read back, then
                                        the job's REs
-lll_wide_row                           one job of three cap-heavy 6-layer contexts at cap 255: one whose
-                                       skipped final group leaves its row outside 16 bits and one with a
-                                       skipped group whose row fits, whose REs must leave with
-                                       ``tuser[8]``, and one without a flag, then a job on the same contexts, with ERROR
-                                       required to hold LLL_OVERFLOW and no framing bit (the case is written
-                                       by ``dv/tests/lll_wide_row.py``)
+lll_wide_row                           one job of three cap-heavy 6-layer contexts at cap 255, two of which
+                                       end the loop on a clean-up that drops a group (the first also drops
+                                       final groups), so their REs must leave with ``tuser[8]``, and one
+                                       without a flag, then a job on the same contexts, with ERROR required to
+                                       hold LLL_OVERFLOW and no framing bit (the case is written by
+                                       ``dv/tests/lll_wide_row.py``)
+lll_equal_columns                      two equal columns on 10 ports at sigma^2 code 6, swapped through a
+                                       Givens pair scaled below rho2 = 2^10
+lll_loop_row                           an 8-layer 64-QAM channel whose loop takes a word of R past 16 bits
+lll_strong_pair                        a strong 2 x 2 channel whose loop takes a word of R past 16 bits
+lll_capped_group                       7 layers on 14 ports that reach CAP with final group 4 not made, so
+                                       the size condition is excused and the REs are marked
+lll_wide_row_codes                     the channel of ``lll_word_limits`` at 256-QAM, whose final size
+                                       reduction holds rows past 16 bits until the lower groups bring them
+                                       back
+lll_one_cleanup                        an 8 x 8 256-QAM channel whose loop runs one clean-up and repeats its
+                                       pass, and ends without a flag or a mark
+lll_d_saturated                        4 layers on 5 ports at cap 32 with a swap that saturates d, so the
+                                       context ends with OVERFLOW and marked REs while both conditions hold
+lll_format_limit                       H = [[0.05, 10], [0, 1]] at sigma^2 code 16, whose final groups need
+                                       a multiplier of 142, so both are dropped and the context ends with
+                                       OVERFLOW without CAP, its REs marked and its size condition broken
+                                       (noted under ``+lll_word_limits``)
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -338,6 +399,8 @@ irq_errors                             one framing, reduction or s_apr error per
                                        read of ERROR, with CH_LATE_LAST not enabled
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
+
+The eight directed reduction tests from ``lll_equal_columns`` to ``lll_format_limit`` each run one job of one PRB alone from reset, on the channels of the model (the cases are written by ``dv/tests/lll_directed.py``). Each reads its context back whole and compares every word with the model's image, the status word, ``T`` and ``T^-1`` included, and then compares the job's REs beat by beat, ``tuser[8]`` included. The first seven hold s_re until the readback is done and also check both conditions on R as read back. The readback check would fail the broken condition of ``lll_format_limit``, so that test runs as a plain script with s_re held after its first RE, and only the monitor and the checker see its condition, which they note. Its generator refuses to write the case unless the model drops both final groups, ends with OVERFLOW without CAP or DEGENERATE, marks the context and breaks the size condition.
 
 Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``hard_reset_sweep``, ``hard_reset_sweep_dense``, ``power_up_min_reset``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
@@ -493,8 +556,9 @@ Layer counts back to back                all           layers_back_to_back, laye
                                                        block; lll_corner (full, noiter)
 Candidates quantized by back-transform   full, noiter  lll_corner (required by the model), also reached in
                                                        rank_deficient
-T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor on every context of every test,
-                                                       lll_word_limits (on R as read back)
+T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor and checker on every context of every
+                                                       test, lll_word_limits and the directed reduction tests but
+                                                       lll_format_limit (on R as read back), unit_lll
 R upper triangular, diagonal >= 0        all           the reduction monitor (full, noiter); the model requires it
                                                        of every context it prepares, and every test compares the
                                                        tree fields through its LLRs and ctx_readback word by word
@@ -503,8 +567,17 @@ K smallest survivors at every level      all           unit_kbest (lists bit-exa
 Every RE once and in order               all           the job checker in every test, the ordering proofs
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
                                                        lll_zero_column, lll_swap_saturates, lll_wide_row,
+                                                       lll_capped_group, lll_d_saturated, lll_format_limit,
                                                        ctx_readback, irq_errors, and the reduction monitor in
                                                        every test
+Reduction words and clean-ups            full, noiter  lll_loop_row and lll_strong_pair (loop words past 16 bits),
+                                                       lll_wide_row_codes (final rows past 16 bits),
+                                                       lll_equal_columns (scaled Givens pair), lll_one_cleanup,
+                                                       lll_swap_saturates, lll_wide_row, unit_lll (each event
+                                                       required), the reduction checker in every test
+Error mark of a reduced context          full, noiter  lll_capped_group, lll_d_saturated, lll_format_limit,
+                                                       lll_swap_saturates, lll_wide_row (``tuser[8]`` against the
+                                                       model), the reduction checker and monitor in every test
 Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
                                                        contexts), the reduction monitor (full, noiter)
 Store and rescore with a priori LLRs     full, nolr    iter_store_rescore, iter_dr4, iter_dr7, iter_wide_penalty,
@@ -589,7 +662,7 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 * after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
 * an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
-* in ``lll_word_limits`` the testbench also checks the size and Lovasz conditions on every imaged context, with the exemptions of the numerics note, on R recovered from the words read. Each diagonal entry is every code whose ``recip`` and ``r2`` give the words read, and each entry above it every integer whose ``nr`` gives the word read. A condition fails only if it fails for every R in those ranges, which are one code wide for a diagonal below 2.0. The derivation is written in ``dv/tb/tb_readback.svh``;
+* in ``lll_word_limits`` and the directed reduction tests but ``lll_format_limit``, the testbench also checks the size and Lovasz conditions on every imaged context, with the exemptions of the numerics note as the status shows them (Checkers), on R recovered from the words read, and ``lll_word_limits`` also fails on OVERFLOW. Each diagonal entry is every code whose ``recip`` and ``r2`` give the words read, and each entry above it every integer whose ``nr`` gives the word read. A condition fails only if it fails for every R in those ranges, which are one code wide for a diagonal below 2.0. The derivation is written in ``dv/tb/tb_readback.svh``;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
 * a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, an s_apr beat presented and not taken, or ``s_apr_tready`` high with no beat presented) first waits until they are in effect, and then four reads 20 cycles apart must each give the code, with the holds in effect at every edge from the start of each read to its data (``iter_status_apr_held``, ``iter_status_held_apr_waiting``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
@@ -719,7 +792,7 @@ Proofs
 
 The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RTL and the mutated copy, and the first line of each says whether it is bounded or unbounded.
 
-* M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The loop's arithmetic results are cut to shared free inputs, and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves the outputs equal. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. The proof is unbounded.
+* M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The stage-5 and rotation registers that steer the loop are cut to shared free inputs (the Lovasz terms, the overflow, singular and zero-pair flags, the range flag of a rotated row and the saturation of a rotated d), and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves every port and every register of the two copies equal from any common state, and stage 3's valid bit equal outside reset. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. ``clean_end`` and ``clean_overflow`` are left free, because a clean-up starts only with the pipeline empty. The cover task reaches a flush with stage 3 valid after a swap and after a clean-up. The proof is unbounded, and ``make mutant-proofs MUTANTS=M31`` passed in 17 s on the RTL of 97e0c4b. On scratch copies the miter fails with stage 2 or stage 4 kept through a flush, with a clean-up that ends in the done state and with a saturated d left unmarked.
 * M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
 * M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
 * M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. The harness follows the reset registers of the array, starts its checks two cycles after the first reset and observes the lag registers of the internal units. ``make mutant-proofs MUTANTS=M40`` passed in 159 s at 14c1788, where each unit is wired only to the words its schedule reads. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0.
@@ -841,6 +914,7 @@ Cover points
 * RAM accesses of each kind on every instance whose owner can issue them (RAM checker).
 * A rescore job pushed in the cycle the head job pops (FIFO checker on the rescore job FIFO), reached by ``iter_push_on_pop``. The case reaches that cycle through the random s_apr gaps of the testbench, which put the push on the pop 3 times in its 40 groups in the coverage run at seed 1. Another seed or a change of the rescore timing can move every group off that cycle, and the report would then fail on the point.
 * A reduction that ends both capped and degenerate (reduction checker), reached in ``unit_lll`` and by ``lll_cap_degenerate``.
+* A clean-up, a clean-up that drops a group, a swap with a scaled Givens pair and a swap that saturates ``d`` (reduction checker). ``unit_lll`` requires each of these events among its timed contexts.
 
 The excluded cover points of the bounds, reduction and ingress checkers are disabled in reset, so their arguments cover the reset cycles as well. The RAM checker has no reset input.
 
@@ -853,6 +927,7 @@ Not covered
 -----------
 
 * ``lll_reset_prep`` resets while a context is in preparation, but does not aim the reset at the reduction's loop or at the QR array in particular.
+* No test requires the notes of ``+lll_word_limits``. A test under the plusarg passes whether or not the monitor and the checker note a context, so in ``lll_format_limit`` only the log shows that the RTL reached the limit. What the test does require is its image, OVERFLOW without CAP and R as the model leaves it, and its marked REs.
 * ``hard_reset_sweep`` and ``hard_reset_sweep_dense`` reset at every cycle only over the 80 cycles before and the 64 cycles after the first m_llr beat of a phase, and 23 cycles apart before that. Their phases repeat one set of three detect jobs on fixed channels, so no cut meets a store or rescore job, a job of more than one PRB or a reduction that runs longer than those channels need. The dense window is placed where the fault of mutant row M08 shows, which ``hard_reset_sweep`` misses, and it kills M08 at 4 of its 80 cuts (712, 718, 723 and 732 cycles after the first s_ch beat), so a change of the preparation timing can move the LLR load out of the window.
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
