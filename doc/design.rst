@@ -146,16 +146,16 @@ channel ingress, last row beat to the first row     16          12
 offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         416
-reduction at the cap of 16, last QR beat to last    600         546 bound
+reduction at the cap of 16, last QR beat to last    600         535 bound
 reduced beat
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
-total                                               1,024       1,024 bound
+total                                               1,024       1,013 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 416 cycles, which ``unit_qrd`` requires exactly (see QR array). The measured latency and interval of the reduction are given under Reduction latency. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles, and its output is 34 beats in real form. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 546 cycles is derived below from the events of its loop. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+The Design column gives derived figures, except the QR array's 416 cycles, which ``unit_qrd`` requires exactly (see QR array). The measured latency and interval of the reduction are given under Reduction latency. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles, and its output is 34 beats in real form. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 535 cycles is derived below from the events of its loop, and 546 cycles of the chain are its share. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
 
-The chain has no cycle to spare. The registers that the layout of the QR array needs put each boundary row 19 cycles after the one before, so stage 7 starts 133 cycles after its row (see QR array). To keep within the requirement, the array takes a row straight into its row registers and rounds the last diagonal on its way into the reciprocal unit rather than in a register of its own, and the reduction engine starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
+The chain has 11 cycles to spare, which a clean-up and the faster swaps of the reduction left. The registers that the layout of the QR array needs put each boundary row 19 cycles after the one before, so stage 7 starts 133 cycles after its row (see QR array). To keep within the requirement, the array takes a row straight into its row registers and rounds the last diagonal on its way into the reciprocal unit rather than in a register of its own, and the reduction engine starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
 
 The preparation times measured by ``top_full_prep_paced`` and ``top_full_prep_loaded`` are given in the README's table of measured results.
 
@@ -180,7 +180,7 @@ QROW 15, the last beat               rotation bank, LLR read    3
 BOUNDS and the other RCOL beats      nothing                    0
 ===================================  =========================  ==========
 
-The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 992 + 32 = 1,024 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 546 + 32 = 612 of its 672 cycles.
+The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 981 + 32 = 1,013 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 535 + 32 = 601 of its 672 cycles.
 
 Our sources send the beats of a context back to back. A load window can then put the stream in step with its bank only once, so such a context is held at most 9 cycles (1 on the transform beats, 1 on DIAG, 4 on the tree rows and 3 on the rows of Q, the last beat included), or 8 without reduction.
 
@@ -246,68 +246,102 @@ Lattice reduction
 
 Each engine sends its beats from an output register of its own. A counter holds the kind and index of the next beat and selects the arrays and the row of the Q store straight from its flops, so the multiplexer of R, T, T^-1, the reciprocals, the displacement and Q lies between two registers. The output register can take the first beat of a context while the other engine is still unloading, and it holds that beat until the dispatch turns to its engine. The dispatch has no output register. It passes the beats of the engine in turn through a 2:1 select and gives the ready of the bounds unit to that engine only. The output of ``tgl_lll`` is therefore a path across units, from an engine's output register through one select level in the dispatch into ``tgl_bounds``. The unit checker asserts that an engine holds a stalled beat, that only the engine in turn is released and that each engine sends its beats in order.
 
-Each engine is split into two modules. ``tgl_lll_core`` holds the state arrays with their load from the prep beats, their write-back from the loop and from the final size reduction, the swap loop itself, and the unload multiplexer with the ``out_data`` register. ``tgl_lll_engine`` keeps the control state machine, the header register, the other fields of the output register, the beat counter, the Q rotation and the Q store, and passes the store's unload row to the core. The read and write buses between the arrays and the loop (about 11,000 bits) then stay inside one module, and the core's edge is crossed only by the buses that the engine's own ports carry:
+Each engine is split into two modules. ``tgl_lll_core`` holds the state arrays with their load from the prep beats, their write-back from the loop and from the final size reduction, the swap loop itself, and the unload multiplexer with the ``out_data`` register. ``tgl_lll_engine`` keeps the control state machine, the header register, the other fields of the output register, the beat counter, the Q rotation and the Q store, and passes the store's unload row to the core. The read and write buses between the arrays and the loop (about 11,700 bits) then stay inside one module, and the core's edge is crossed only by the buses that the engine's own ports carry:
 
 ===============  =========  =====  ==================================================
 Core ports       Direction  Bits   Connected to
 ===============  =========  =====  ==================================================
 ``in_data``      input      384    prep beats (R columns, reciprocals, displacement)
-``group_*``      input      6,277  write-back of the final size reduction
-``r_mat``        output     4,096  final size reduction
+``group_*``      input      6,789  write-back of the final size reduction
+``r_mat``        output     4,608  final size reduction
 ``t_mat``        output     2,048  final size reduction
 ``tinv_mat``     output     2,048  final size reduction
 ``recip``        output     384    final size reduction
 ``unload_data``  input      512    Q store row for the unload
 ``out_data``     output     512    beat of the output register
 ``log_*``        both       38     swap log to the Q rotation
-control          both       45     clock, reset, load strobes, loop start and result,
-                                   unload counter
+control          both       49     clock, reset, load strobes, loop start and result,
+                                   clean-up hand-over, unload counter
 ===============  =========  =====  ==================================================
 
-The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, overflow checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens coefficients and the rotation of the two rows of R and of the displacement, and the rotated rows are registered with their saturation flag before they are written, because a swap that would saturate is not made. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
+The core holds every entry of R in 18 bits, and the loop works on these words. Its mu product takes an 18-bit entry and its update adders are 27 bits wide. The diagonal stays within 16 bits, so the Lovasz test, the squares and ``rho2`` keep their widths. A reduced ``R[k-1][k]`` also lies within 16 bits whenever a swap can be due, so the loop carries only its low 16 bits past the update. A prep beat loads its 16-bit words sign-extended, and the unload sends the low 16 bits.
 
-The inverse square root runs two of its 20 shift-and-add steps per stage. The second step of a stage is computed for both outcomes of the first in parallel, and each decision is the carry out of bit 31 of its adder, so no separate comparison sits on the path.
+The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, range checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens pair and the rotation of the two rows of R and of the displacement. The rotated rows are registered with their range flags before they are written, because a swap whose rotated R leaves 18 bits or whose new diagonal leaves 16 bits is not made. A swap that saturates d is made. It sets OVERFLOW and the core's sticky ``mark_error``, which the engine turns into the error bit of the context. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
 
-One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of 18 by 13-bit multipliers and 16 rounding adders with their registers.
+When ``a^2 + c^2`` is below ``2^10``, the loop takes ``a`` and ``c`` times ``2^5`` into the Givens products. The inverse square root takes such an input as the value times ``2^10``. Its normalized mantissa is the same, so the unit only lowers the final shift by 5, and nothing is added in front of its leading-one detector. A due swap stops the loop with DEGENERATE only when ``a`` and ``c`` are both 0.
 
-The final size reduction holds the entries of R above the diagonal in 18 bits, while the engines' arrays and their write-back stay 16 bits wide. The unit keeps bits 17 and 16 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word when the engine starts its final size reduction, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products, the updates and the range checks all work on the 18-bit values, so the update adders are 27 bits wide. Rows above the group are checked against 18 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider than 16 bits. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The engine sets the error bit of the header in its output register while the final size reduction's ``overflow`` of the engine is high, so a context with a dropped group is marked in error as for a framing error of its matrix. The unit checker asserts that an engine's words of R change from the start of its final size reduction to its end only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, and that every entry is in 16 bits at the end unless OVERFLOW is set. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
+A size reduction or a swap that would leave a range hands the arrays to a clean-up while the context has one left. The loop flushes its pipeline, keeps its status and swap count, and waits in its clean-up state. It raises ``clean`` once every reciprocal is current, and the engine runs the final size reduction on the arrays through the usual group write-back, which the loop leaves alone while ``clean`` is high. The engine answers with a one-cycle ``clean_end``, with ``clean_overflow`` set in that cycle when a group was not made. The loop then repeats the pass at the ``k`` of the overflow, or ends with OVERFLOW. A context has ``max(1, ceil(C / 16))`` clean-ups from its loop start, and an overflow with none left ends the loop at once.
+
+==================  =========  ========================================================
+Loop hand-over      Direction  Meaning
+==================  =========  ========================================================
+``done``            output     the loop has ended and every reciprocal is current
+``clean``           output     level, a clean-up is due and every reciprocal is current
+``clean_end``       input      one-cycle pulse, the clean-up's last group has resolved
+``clean_overflow``  input      with ``clean_end``, a group of the clean-up was not made
+``mark_error``      output     sticky until the loop start, a swap saturated d
+==================  =========  ========================================================
+
+The inverse square root runs five of its 20 shift-and-add steps per stage in four stages, so with its normalization and rounding it takes 6 cycles. Each step takes its decision from the carry out of bit 31 of its own three-input adder, so no comparator sits between the steps of a stage. From step 16 on, ``x >> 2i`` is 0 and the adders of the last stage have two inputs. Four steps per stage would add a cycle to every swap, and the bound below would then exceed 546 cycles.
+
+One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of 20 by 13-bit multipliers and 16 rounding adders with their registers.
+
+The final size reduction holds the entries of R above the diagonal in 20 bits, while the engines' arrays and their write-back hold 18. The unit keeps bits 19 and 18 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word at every start, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products (20 by 13 bits), the 29-bit updates and the range checks all work on the 20-bit values. Rows above the group are checked against 20 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The unit is started for the final size reduction and for every clean-up through the same ports, and each start reloads the high bits and clears the unit's flags for that engine.
+
+When the loop raises ``clean``, the engine starts the final size reduction a cycle later and waits in its clean-up state. A cycle after the unit's ``done`` it sends ``clean_end`` from a flop, with ``clean_overflow`` set to the unit's ``overflow`` for the engine, and a cycle later it is back in its loop state. ``clean_end`` therefore comes ``4(n - 1) + 5 + a`` cycles after the first cycle of ``clean``, where ``a`` is the slot wait (0 to 3). The engine latches a group dropped in any clean-up and the DEGENERATE of any clean-up, and clears both at the first beat of the next context. The header's error bit in the output register is set for a framing error of the matrix, a group dropped in a clean-up or in the final size reduction, or ``mark_error``. The status ORs the latched flags into OVERFLOW and DEGENERATE.
+
+The engine registers every beat it takes before its blocks (522 flops), so the core's load inputs and the Q store's write come from flops and no input port drives the wide write enables across the die. ``loop_start`` is still decoded from the ports, so the loop starts in the same cycle as before and reads RCOL 15 a cycle after the register writes it. The Q rotation reads its first rows just after QROW 15 has been written, and the unload reads Q rows only from its 27th beat on, so the register moves no latency (``unit_lll`` times every paced context against the formula below).
+
+The unit checker (``tgl_lll_check`` with ``tgl_lll_clean_check`` for each engine) asserts that an engine's words of R change during a run of the final size reduction, clean-up or final, only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, that every entry is in 16 bits after a run without a dropped group, and that the loop writes nothing while a run is on. It checks that a clean-up follows only an overflowing size reduction or swap with a clean-up left, that a context never has more clean-ups than its cap allows, that ``clean_end`` comes exactly a cycle after the unit's ``done`` with its overflow, that a due swap with ``a^2 + c^2`` below ``2^10`` is made unless ``a`` and ``c`` are 0, that d after every swap is its own rotation, and that OVERFLOW and the error bit are set exactly for their causes. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
 Reduction latency
 ~~~~~~~~~~~~~~~~~
 
 The latency of the reduction, from the last QR beat in to the last reduced beat out, follows from the events of the context's loop. With the QR beats arriving back to back and the output never held, a context of ``n`` real dimensions leaves after
 
-``max(2P + 20 Wk + 24 W1 + 2X + 16E + 4(n - 1) + 37 + a, 44)``
+``max(2P + 14 Wk + 18 W1 + 2X + 10E + S - 4F + 4(n - 1) + 37 + a, 44)``
 
-cycles, where the events cost:
+cycles, where ``S`` is the sum of ``4(n - 1) + 10 + a_c`` over the clean-ups of the context and the events cost:
 
-=====  ==============================================================  ========
-Event  Cause                                                           Cycles
-=====  ==============================================================  ========
-P      loop pass, one issued every other cycle                         2
-Wk     swap at k >= 2, through the inverse square root, the Givens     20
-       pair, the rotated rows and the write, and the refill of the
-       loop for the pass at k - 1
-W1     swap at k = 1, whose next pass also needs the new reciprocal    24
-       of row 0
-X      reciprocal wait, when the pass after a swap at k >= 2 keeps     2
-       its pair and the pass at k needs the new reciprocal of row
-       k - 1
-E      the loop ends on a swap that would saturate and waits for the   16
-       rotated rows
-n - 1  final size reduction group, with or without overflow            4
-a      wait for the engine's group slot                                0 to 3
-=====  ==============================================================  ========
+======  ==============================================================  ==================
+Event   Cause                                                           Cycles
+======  ==============================================================  ==================
+P       loop pass, one issued every other cycle                         2
+Wk      swap at k >= 2, through the inverse square root, the Givens     14
+        pair, the rotated rows and the write, and the refill of the
+        loop for the pass at k - 1
+W1      swap at k = 1, whose next pass also needs the new reciprocal    18
+        of row 0
+X       reciprocal wait, when the pass after a swap at k >= 2 keeps     2
+        its pair and the pass at k needs the new reciprocal of row
+        k - 1
+E       swap that overflows, which waits for its rotated rows before    10
+        the loop ends or hands over to a clean-up
+S       clean-up, with its hand-over, its n - 1 groups in the           4(n - 1) + 10 + a_c
+        engine's slots, the return and the refill of the loop
+F       the clean-up ends the loop, which saves the refill              -4
+n - 1   final size reduction group, with or without overflow            4
+a       wait for the engine's group slot in the final size reduction    0 to 3
+a_c     the same wait in a clean-up                                     0 to 3
+======  ==============================================================  ==================
+
+``P`` counts every pass that resolves, the pass that overflows and the pass that a clean-up repeats included. ``E`` counts every swap that overflows, whether it ends the loop or starts a clean-up, and ``F`` is 1 when a clean-up with a group not made ends the loop. A slot wait counts the cycles from the first cycle in which the final size reduction can issue a group of the engine, two cycles after the engine sees ``done`` or ``clean``, to the cycle of its first group.
+
+A clean-up takes ``4(n - 1) + 10 + a_c`` cycles beyond its pass. The loop enters its clean-up state in the cycle after the overflow resolves, and the engine starts the final size reduction a cycle later, so the first group can issue 3 cycles after the overflow. Its ``n - 1`` groups resolve 4 cycles apart, the first 5 cycles after its issue. The engine registers ``clean_end`` a cycle after the unit reports done, the loop issues the repeated pass in the next cycle, and that pass resolves 5 cycles later. A clean-up that ends the loop leaves its state in the cycle after ``clean_end`` and saves the 4 cycles of the refill.
 
 The other 37 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 42 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends, unless it has to wait in its drain state. It waits there until the last beat of its context has been taken, and while the rotation of its Q rows is still running.
 
-The wait for the last beat sets a floor of 44 cycles, because the unload then starts two cycles after that beat and takes 42 cycles. Only a one-layer context (``n = 2``) reaches it. Its loop makes a single pass without a swap, so the sum comes to 43 when its group takes the first slot (``a = 0``). Its final size reduction then ends in the cycle of the last beat, and the context leaves at 44 cycles. The formula leaves out the wait for the rotation, which no context of ``unit_lll`` showed.
+The wait for the last beat sets a floor of 44 cycles, because the unload then starts two cycles after that beat and takes 42 cycles. Only a one-layer context (``n = 2``) reaches it. Its loop makes a single pass without a swap, so the sum comes to 43 when its group takes the first slot (``a = 0``). Its final size reduction then ends in the cycle of the last beat, and the context leaves at 44 cycles. The formula leaves out the wait for the rotation.
 
-A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps. Every pass either advances ``k``, swaps or ends the loop, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W``. Also ``X <= Wk``, and ``E = 1`` only when ``W < C``. The latency is therefore at most ``6(n - 1) + 26C + 40`` cycles, which is 546 at ``n = 16`` and ``C = 16``. The least value of this bound is 46 cycles, at ``n = 2`` and ``C = 0``, so the floor never raises it.
+A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps and at most ``U = max(1, ceil(C / 16))`` clean-ups. Every pass either advances ``k``, swaps, ends the loop or is repeated after a clean-up, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W + U``. Also ``X <= Wk`` and ``E <= U + 1``, and an ``E`` that ends the loop needs ``W < C``. A swap then costs at most 20 cycles with its pass and its reciprocal wait, and a clean-up at most ``4(n - 1) + 25`` with the swap that overflowed, its repeated pass and a slot wait of 3. The latency is therefore at most
 
-At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 546 cycles, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
+``6(n - 1) + 20C + 40 + U (4(n - 1) + 25)``
 
-``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phase, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The event phase constructs the cases that the other phases leave to the seed. It holds eight one-layer contexts and a two-layer context with a swap at ``k = 1``, sent 336 cycles apart. The testbench delays each of them by up to 3 cycles so that its group meets a planned slot wait, which gives every slot wait to one-layer contexts on both engines, and fails a context that misses its plan. The one-layer contexts with a slot wait of 0 leave at the floor. It checks every context with a cap of at most 16 against the bound of its cap, and the bound at ``n = 16`` and ``C = 16`` against the 578 cycles that the other steps leave before the write holds. It fails if a swap at ``k = 1``, a swap above, a reciprocal wait, a saturating end, an overflowing group, a slot wait of 3 or a context at the floor was never timed. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. In ``make run-unit_lll`` at 345db80 (vector seed 1), the longest context takes 530 cycles against the bound of 546, and the engines take a context every 268 cycles on average back to back. We found no channel with more than 9 reciprocal waits among 16 swaps.
+cycles, which is 535 at ``n = 16`` and ``C = 16`` with its one clean-up, within the share of 546 cycles that the preparation chain gives the reduction (``LLL_LAT_MAX``). Without a clean-up the same loop takes at most 450 cycles. The least value of the bound is 75 cycles, at ``n = 2`` and ``C = 0``, so the floor never raises it.
+
+At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 535 cycles at the default cap, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
+
+``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phases, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
@@ -406,55 +440,54 @@ Final size reduction
 
 The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract (below), which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the largest need of three runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), and at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine. The timed pins are those of b214ef0, and the figures are in ps:
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the largest need of four runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine, and at fa8e267, with 18-bit engine words, 20 bits in the unit and the clean-up hand-over. The timed pins are those of fa8e267, and the figures are in ps:
 
-==============  ======  ==============  ========  ========  ========  ===================
-Group           Kind    Timed pins      6da3448   b093cc1   b214ef0   constraints.sdc
-==============  ======  ==============  ========  ========  ========  ===================
-start           input   2 of 2          105       105       105       105
-n               input   8 of 10         330       250       250       330
-r               input   8,192 of 8,192  245       240       245       245
-t               input   4,096 of 4,096  190       190       190       190
-tinv            input   4,096 of 4,096  190       190       185       190
-recip           input   768 of 768      145       145       145       145
-done            output  2 of 2          445       445       480       480
-overflow        output  2 of 2          250       240       250       250
-degenerate      output  2 of 2          250       240       240       250
-group_we        output  2 of 2          1,020     1,115     945       1,115
-group_j         output  4 of 4          1,365     1,200     1,120     1,365
-group_r         output  1,920 of 4,096  325       345       350       350
-group_t         output  1,920 of 2,048  280       340       355       355
-group_tinv_row  output  128 of 128      325       340       355       355
-==============  ======  ==============  ========  ========  ========  ===================
+==============  ======  ==============  ========  ========  ========  ========  ===================
+Group           Kind    Timed pins      6da3448   b093cc1   b214ef0   fa8e267   constraints.sdc
+==============  ======  ==============  ========  ========  ========  ========  ===================
+start           input   2 of 2          105       105       105       115       115
+n               input   8 of 10         330       250       250       285       330
+r               input   9,216 of 9,216  245       240       245       245       245
+t               input   4,096 of 4,096  190       190       190       190       190
+tinv            input   4,096 of 4,096  190       190       185       190       190
+recip           input   768 of 768      145       145       145       145       145
+done            output  2 of 2          445       445       480       510       510
+overflow        output  2 of 2          250       240       250       275       275
+degenerate      output  2 of 2          250       240       240       270       270
+group_we        output  2 of 2          1,020     1,115     945       1,160     1,160
+group_j         output  4 of 4          1,365     1,200     1,120     1,390     1,390
+group_r         output  2,160 of 4,608  325       345       350       350       350
+group_t         output  1,920 of 2,048  280       340       355       345       355
+group_tinv_row  output  128 of 128      325       340       355       260       355
+==============  ======  ==============  ========  ========  ========  ========  ===================
 
 group_j needs the most, because its row and column compares select every word of the write-back multiplexers. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
 The router puts a buffer on each input and output that is not constant (17,135 and 4,108 of them) and a tie cell on each constant output, and after global placement it moves many of these buffers to their pins. With R in 18 bits (deffaf8) detailed routing ended with 110 violations on M2 and M4 under the pins of the north edge, and a run at 17 % utilization still had 500 after 99 iterations. The row therefore keeps two free sites on each side of every cell in global and detailed placement (``PNR_PAD_SITES_lll_final``), so that the cells under the pins take more rows and leave room between them for the vias from the pins. A partial placement blockage along the edges cannot serve instead, because the tap and end cells lie under it and the placement check stops on them.
 
-``make pnr-lll_final`` at 9b44848 (``PNR_CORES=3``), with the output delays of b214ef0 above, passed with the padding:
+``make pnr-lll_final`` at 6149c83 (``PNR_CORES=2``), with 18-bit engine words, 20 bits inside and the output delays of fa8e267 above, passed with the padding:
 
 =========================  ==========================
 Figure                     Value
 =========================  ==========================
-Cells after synthesis      182,005 (14,925 registers)
-Cells after layout         279,245
-Core                       124,550 um2 at 20 %
-Utilization after layout   26.2 %
-Setup slack at WC          302.7 ps
-Hold slack at WC           45.8 ps
-Setup slack at BC          1,073.2 ps
-Hold slack at BC           31.1 ps
+Cells after synthesis      190,084 (15,375 registers)
+Cells after layout         311,669
+Utilization after layout   28.2 %
+Setup slack at WC          120.9 ps
+Hold slack at WC           40.1 ps
+Setup slack at BC          994.3 ps
+Hold slack at BC           9.8 ps
 DRC violations             0
 Unrouted nets              0
-Proof                      equal, 227 s
-Flow                       1,328 s
+Proof                      equal, 221 s
+Flow                       1,266 s, 6.2 GB
 =========================  ==========================
 
-* The synthesis estimate met the clock by 8 ps. After layout the worst setup path at WC runs from the mu of the third stage (``f3_mu``) to the update registers.
-* Global routing left 1,648 tracks over after its extra rounds, on gcell edges that all had free tracks, and detailed routing ended with no violation.
+* After layout the worst setup path at WC runs from the group index of the bypass (``next_j``) to the zero test of the next pivot (``f1_b_zero``).
+* Global routing ended 4,563 tracks over, on gcell edges that all had free tracks, and detailed routing ended with no violation.
 * The outputs were known after the engine's reset.
-* The same row under the output delays before b214ef0 passed at ee5eac4 with 174.0 ps and 51.9 ps of setup and hold slack at WC and 1,009.7 ps and 20.8 ps at BC.
-* The abstract has 23,450 signal pins on M4 and M5, with its power pins on M5.
+* The abstract has 24,986 signal pins on M4 and M5, with its power pins on M5.
+* The row with 18-bit words inside and 16-bit engine words passed at 9b44848 with 302.7 ps and 45.8 ps of setup and hold slack at WC and 1,073.2 ps and 31.1 ps at BC.
 
 We also tried to plan the pins for the dispatch, with each engine's inputs on the edge that faces it and the group outputs in the middle of the north and south edges (``make pnr-lll_final`` at 6bc80b3). The pin wire length estimate rose from 258,081 um to 7,462,618 um, because the unit's datapath takes both engines' words into the same logic, and global routing was still 1,781,227 tracks over after 7 of its 30 extra rounds. The pins are therefore left to the pin placer.
 
@@ -525,17 +558,19 @@ The arrays, the loop and the unload multiplexer form the core of the engine (``t
 
 The core is laid out on the RTL of deffaf8, whose swap loop does not limit the row sum of ``T^-1``. Synthesis gave 135,886 cells, of which 17,789 are registers, and met the clock by 31 ps by its estimate, on the path from the Givens pair of the loop (``cg``) into its rotation products. The die is 314.1 um square.
 
-The virtual clock of the ports has one latency for both corners, from the earliest arrival of the clock at BC to the latest at WC. An input is therefore launched at the BC latency and captured at the WC latency, some 250 to 300 ps later, and an output is captured at BC as late as at WC. Before repair about 18,000 endpoints miss hold, the registers behind the inputs at WC and the outputs at BC. Each repair before routing stops at its limit of buffers (about 38,000 after the clock tree and 45,000 after global routing), so the repair on the extracted routes has to finish the padding. Both runs were made by ``make pnr-lll_core`` with ``PNR_CORES=2`` on a machine shared with other layouts:
+The virtual clock of the ports has one latency for both corners, from the earliest arrival of the clock at BC to the latest at WC. An input is therefore launched at the BC latency and captured at the WC latency, some 250 to 300 ps later, and an output is captured at BC as late as at WC. Before repair about 18,000 endpoints miss hold, the registers behind the inputs at WC and the outputs at BC. Each repair before routing stops at its limit of buffers (about 38,000 after the clock tree and 45,000 after global routing), so the repair on the extracted routes has to finish the padding. Every run was made by ``make pnr-lll_core`` with ``PNR_CORES=2`` on a machine shared with other layouts:
 
 ===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
 Run  Commit   Density  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC  Proof  Flow
 ===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
 1    22b5c11  0.6      280,961  34 %   12 ps     -244 ps  518 ps    -153 ps  0    107 s  7,175 s
 2    4949ebe  0.35     271,001  33 %   104 ps    9 ps     681 ps    5 ps     0    101 s  1,720 s
+3    fa8e267  0.35     291,542  31 %   77 ps     27 ps    643 ps    13 ps    0    149 s  1,023 s
 ===  =======  =======  =======  =====  ========  =======  ========  =======  ===  =====  =======
 
 * Run 1 placed the cells at the platform's density of 0.6. The flops of the arrays gathered under their pins in bands along the north and south edges, which the hold buffers filled to over 90 %, while most of the west half of the core stayed empty. The repair on the extracted routes ran 37 rounds and brought the endpoints short of hold from 6,866 to 1,172, but the worst stayed at -244 ps at WC, from ``group_t`` through one AND-OR gate into a word of T, where the rows had no room left for a buffer. At BC the outputs of the arrays (``tinv_mat``, ``r_mat`` and ``t_mat``) stayed up to 153 ps short.
 * Run 2 spread the cells at a density of 0.35 (``PNR_DENSITY_lll_core``). Its clock tree came out at 520 to 529 ps at WC instead of 656 to 663 ps, the repair after global routing left -174 ps of hold slack instead of -271 ps, and the repair on the extracted routes met hold in 4 rounds. Global routing began 189,311 tracks over and ended 9,719 over, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``n`` into a word of T. The abstract has 5,643 signal pins on M4 and 10,701 on M5.
+* Run 3 is the core with 18-bit R words and the clean-up hand-over, with the settings of run 2 (149,557 cells after synthesis, 18,370 of them registers, and 4.9 GB). Its repairs inserted 42,354 hold buffers after the clock tree and 46,045 after global routing, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``log_ready`` into a word of T.
 
 The engine places the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge has to cross another block (``syn/pnr/lll_engine_blocks.tcl``). Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
 
