@@ -181,9 +181,10 @@ module tgl_lll_clean_check
   else $error("engine %0d held clean after the clean-up ended", ENGINE);
 
   // SWAPS
-  // The test and the rotation take the low 16 bits of a, which hold its value when b is not 0.
+  // The test and the rotation take the low 16 bits of a, which hold its value when b is not 0. The
+  // ranges are tested on the bits above bit 14, because the coverage simulator got a signed range wrong.
   assert property (@(posedge clk) disable iff (reset)
-      lovasz_test |-> due_a inside {[-32768 : 32767]})
+      lovasz_test |-> due_a[LOOP_R_W-1:DATA_W-1] == '0 || due_a[LOOP_R_W-1:DATA_W-1] == '1)
   else $error("engine %0d Lovasz test with a = %0d outside 16 bits", ENGINE, due_a);
 
   assert property (@(posedge clk) disable iff (reset)
@@ -236,8 +237,8 @@ module tgl_lll_clean_check
   else $error("engine %0d d after the swap at k = %0d is not its rotation", ENGINE, made_k);
 
   assert property (@(posedge clk) disable iff (reset)
-      swap_made |-> r[made_k-1'b1][made_k-1'b1] inside {[0 : 32767]} &&
-      r[made_k][made_k] inside {[0 : 32767]})
+      swap_made |-> r[made_k-1'b1][made_k-1'b1][LOOP_R_W-1:DATA_W-1] == '0 &&
+      r[made_k][made_k][LOOP_R_W-1:DATA_W-1] == '0)
   else $error("engine %0d diagonal after the swap at k = %0d leaves [0, 32767]", ENGINE, made_k);
 
   // ERROR MARK AND OVERFLOW
