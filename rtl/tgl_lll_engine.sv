@@ -56,8 +56,12 @@ module tgl_lll_engine
   logic first_beat;
   prep_kind_e unload_kind;  // next beat to unload
   logic [DIM_W-1:0] unload_part;
+  logic unload_first;
   logic unload_last;
   logic unload_take;
+  logic unload_open;  // the output register has room for a take
+  logic main_valid;  // output register, out_data in the core
+  logic skid_valid;
   mat_hdr_t hdr;
   logic loop_start;
   logic loop_done;
@@ -184,7 +188,9 @@ module tgl_lll_engine
   word_t log_cg;
   word_t log_sg;
   logic [DIM_W-1:0] unload_row;
+  qrow_t store_row;
   qrow_t unload_data;
+  logic [PREP_W-1:0] main_data;
 
   tgl_lll_core u_core (
       .clk           (clk),
@@ -221,7 +227,7 @@ module tgl_lll_engine
       .unload_kind   (unload_kind),
       .unload_part   (unload_part),
       .unload_data   (unload_data),
-      .out_data      (out_data)
+      .out_data      (main_data)
   );
 
   // Q ROWS
@@ -280,21 +286,21 @@ module tgl_lll_engine
       .operand_upper(operand_upper),
       .operand_lower(operand_lower),
       .unload_row   (unload_row),
-      .unload_data  (unload_data)
+      .unload_data  (store_row)
   );
 
   // UNLOAD
   // The next beat is counted by its kind and index, so the array multiplexer is selected straight from
-  // flops, and the beat leaves from the output register. That register can hold the first beat of a
-  // context while the other engine is still unloading.
+  // flops. A take depends on the state and unload_open alone, because the core's output register has a
+  // skid entry behind it, so out_ready never reaches the core's unload_take.
   prep_kind_e next_kind;
   logic [DIM_W-1:0] next_part;
   lll_status_t status;
   mat_hdr_t unload_hdr;
 
-  assign unload_take = state == ENGINE_UNLOAD && (!out_valid || out_ready);
-  assign unload_last = unload_kind == PREP_QROW && unload_part == DIM_W'(DIM - 1);
-  assign unload_row  = unload_part;
+  assign unload_first = unload_kind == PREP_TINV && unload_part == '0;
+  assign unload_last  = unload_kind == PREP_QROW && unload_part == DIM_W'(DIM - 1);
+  assign unload_take  = state == ENGINE_UNLOAD && unload_open;
 
   always_comb begin
     next_kind = unload_kind;
@@ -327,10 +333,20 @@ module tgl_lll_engine
     if (reset) begin
       unload_kind <= PREP_TINV;
       unload_part <= '0;
+      unload_row  <= DIM_W'(1);
     end else if (unload_take) begin
       unload_kind <= next_kind;
       unload_part <= next_part;
+      unload_row  <= next_part + 1'b1;
     end
+  end
+
+  // Q ROW REGISTER
+  // The store is read a beat ahead at unload_part + 1, which is the row of the next Q beat after
+  // RCOL 15 and after every Q beat but the last. The row then crosses the die in a cycle of its own and
+  // reaches the core from flops. The store is final before the unload starts.
+  always_ff @(posedge clk) begin
+    if (unload_take) unload_data <= store_row;
   end
 
   // A group dropped in a clean-up or in the final size reduction leaves R short of size reduction,
@@ -348,19 +364,71 @@ module tgl_lll_engine
   end
 
   // OUTPUT REGISTER
+  // The skid entry copies the main entry in every cycle in which it is empty, and it keeps the copy
+  // when a take replaces a beat that out_ready did not accept. The take waits while the skid entry is
+  // full. The first beat of a context also waits for an empty main entry, so that a beat of the
+  // context before never shows after it.
+  //
+  // unload_open is its own register rather than a decode of skid_valid, because skid_valid selects
+  // and enables some 1,300 flops and multiplexers and its tree would sit on the path to the core.
+  logic main_next;
+  logic skid_next;
+  logic first_next;
+  prep_kind_e main_kind;
+  logic [3:0] main_index;
+  logic main_last;
+  mat_hdr_t main_hdr;
+  lll_status_t main_status;
+  prep_kind_e skid_kind;
+  logic [3:0] skid_index;
+  logic skid_last;
+  mat_hdr_t skid_hdr;
+  lll_status_t skid_status;
+  logic [PREP_W-1:0] skid_data;
+
+  assign main_next  = unload_take || (main_valid && (skid_valid || !out_ready));
+  assign skid_next  = (skid_valid || (unload_take && main_valid)) && !out_ready;
+  assign first_next = unload_take ? next_kind == PREP_TINV && next_part == '0 : unload_first;
+
   always_ff @(posedge clk) begin
-    if (reset) out_valid <= 1'b0;
-    else if (!out_valid || out_ready) out_valid <= state == ENGINE_UNLOAD;
+    if (reset) begin
+      unload_open <= 1'b1;
+      main_valid  <= 1'b0;
+      skid_valid  <= 1'b0;
+    end else begin
+      unload_open <= !skid_next && !(main_next && first_next);
+      main_valid  <= main_next;
+      skid_valid  <= skid_next;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (unload_take) begin
-      out_kind   <= unload_kind;
-      out_index  <= 4'(unload_part);
-      out_last   <= unload_last;
-      out_hdr    <= unload_hdr;
-      out_status <= status;
+      main_kind   <= unload_kind;
+      main_index  <= 4'(unload_part);
+      main_last   <= unload_last;
+      main_hdr    <= unload_hdr;
+      main_status <= status;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid) begin
+      skid_kind   <= main_kind;
+      skid_index  <= main_index;
+      skid_last   <= main_last;
+      skid_hdr    <= main_hdr;
+      skid_status <= main_status;
+      skid_data   <= main_data;
+    end
+  end
+
+  assign out_valid  = main_valid || skid_valid;
+  assign out_kind   = skid_valid ? skid_kind : main_kind;
+  assign out_index  = skid_valid ? skid_index : main_index;
+  assign out_last   = skid_valid ? skid_last : main_last;
+  assign out_hdr    = skid_valid ? skid_hdr : main_hdr;
+  assign out_status = skid_valid ? skid_status : main_status;
+  assign out_data   = skid_valid ? skid_data : main_data;
 
 endmodule
