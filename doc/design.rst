@@ -292,6 +292,8 @@ When the loop raises ``clean``, the engine starts the final size reduction a cyc
 
 The engine registers every beat it takes before its blocks (522 flops), so the core's load inputs and the Q store's write come from flops and no input port drives the wide write enables across the die. ``loop_start`` is still decoded from the ports, so the loop starts in the same cycle as before and reads RCOL 15 a cycle after the register writes it. The Q rotation reads its first rows just after QROW 15 has been written, and the unload reads Q rows only from its 27th beat on, so the register moves no latency (``unit_lll`` times every paced context against the formula below).
 
+The engine's output register has a skid entry behind it. An unload take depends only on the engine's state and a registered ``unload_open``, so ``out_ready`` never reaches the core's ``unload_take``, and the skid entry keeps a beat that ``out_ready`` did not accept while the take replaces it. The first beat of a context also waits for an empty main entry, so that no beat of the context before shows after it. The Q store is read a beat ahead, at the row after the counter's, into a register in front of the core, so the row crosses the die in a cycle of its own. Neither moves the beat timing of an unstalled context (``unit_lll`` at vector seeds 1 and 2).
+
 The unit checker (``tgl_lll_check`` with ``tgl_lll_clean_check`` for each engine) asserts that an engine's words of R change during a run of the final size reduction, clean-up or final, only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, that every entry is in 16 bits after a run without a dropped group, and that the loop writes nothing while a run is on. It checks that a clean-up follows only an overflowing size reduction or swap with a clean-up left, that a context never has more clean-ups than its cap allows, that ``clean_end`` comes exactly a cycle after the unit's ``done`` with its overflow, that a due swap with ``a^2 + c^2`` below ``2^10`` is made unless ``a`` and ``c`` are 0, that d after every swap is its own rotation, and that OVERFLOW and the error bit are set exactly for their causes. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
 Reduction latency
