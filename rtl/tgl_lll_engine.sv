@@ -39,6 +39,11 @@ module tgl_lll_engine
   localparam int T_BEAT_ROWS = PREP_W / (DIM * T_W);
   localparam int T_BEATS = DIM / T_BEAT_ROWS;
   localparam int DIAG_BEATS = 2;
+  localparam int HALF_W = PREP_W / 2;
+  localparam int SELECT_LOW = 0;  // copies of skid_valid by the ports they select
+  localparam int SELECT_HIGH = 1;
+  localparam int SELECT_FIELDS = 2;
+  localparam int SELECT_COPIES = 3;
 
   typedef enum logic [2:0] {
     ENGINE_IDLE   = 3'd0,
@@ -369,11 +374,13 @@ module tgl_lll_engine
   // full. The first beat of a context also waits for an empty main entry, so that a beat of the
   // context before never shows after it.
   //
-  // unload_open is its own register rather than a decode of skid_valid, because skid_valid selects
-  // and enables some 1,300 flops and multiplexers and its tree would sit on the path to the core.
+  // unload_open is its own register rather than a decode of skid_valid, because skid_valid enables
+  // some 650 flops and its tree would sit on the path to the core. The port multiplexers take three
+  // further copies for the same reason, and these are kept because synthesis would join them.
   logic main_next;
   logic skid_next;
   logic first_next;
+  (* keep *) logic [SELECT_COPIES-1:0] skid_select;  // equal to skid_valid
   prep_kind_e main_kind;
   logic [3:0] main_index;
   logic main_last;
@@ -403,6 +410,11 @@ module tgl_lll_engine
   end
 
   always_ff @(posedge clk) begin
+    if (reset) skid_select <= '0;
+    else skid_select <= {SELECT_COPIES{skid_next}};
+  end
+
+  always_ff @(posedge clk) begin
     if (unload_take) begin
       main_kind   <= unload_kind;
       main_index  <= 4'(unload_part);
@@ -423,12 +435,15 @@ module tgl_lll_engine
     end
   end
 
-  assign out_valid  = main_valid || skid_valid;
-  assign out_kind   = skid_valid ? skid_kind : main_kind;
-  assign out_index  = skid_valid ? skid_index : main_index;
-  assign out_last   = skid_valid ? skid_last : main_last;
-  assign out_hdr    = skid_valid ? skid_hdr : main_hdr;
-  assign out_status = skid_valid ? skid_status : main_status;
-  assign out_data   = skid_valid ? skid_data : main_data;
+  assign out_valid = main_valid || skid_valid;
+  assign out_kind = skid_select[SELECT_FIELDS] ? skid_kind : main_kind;
+  assign out_index = skid_select[SELECT_FIELDS] ? skid_index : main_index;
+  assign out_last = skid_select[SELECT_FIELDS] ? skid_last : main_last;
+  assign out_hdr = skid_select[SELECT_FIELDS] ? skid_hdr : main_hdr;
+  assign out_status = skid_select[SELECT_FIELDS] ? skid_status : main_status;
+  assign out_data[HALF_W-1:0] =
+      skid_select[SELECT_LOW] ? skid_data[HALF_W-1:0] : main_data[HALF_W-1:0];
+  assign out_data[PREP_W-1:HALF_W] =
+      skid_select[SELECT_HIGH] ? skid_data[PREP_W-1:HALF_W] : main_data[PREP_W-1:HALF_W];
 
 endmodule
