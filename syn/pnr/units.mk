@@ -509,19 +509,18 @@ PNR_UNITS += lll_engine
 # which the pin placer puts across a channel from them. With a channel of 30 um the south-west corner
 # of the core was 26,000 tracks over in global routing, so the channel is 80 um wide on the north
 # side. On the west side it is 110 um, because the detailed router left 908 violations at that corner
-# with 80 um. The die must clear the channels, the core and both small blocks, which 26 % utilization
-# gives for a core about 320 um square. A ring of 10 um around each block stays free of cells for the
-# nets that reach its pins. The engine's pins are placed at every other track, because at every
-# track the detailed router left some 340 via and end-of-line violations between neighbouring pins on
-# the north die edge.
+# with 80 um. At 26 % utilization it then still left about 350, most of them between neighbouring
+# pins on the north die edge, so the engine is laid out at 24 %, which gives a die about 736 um
+# square. A ring of 10 um around each block stays free of cells for the nets that reach its pins.
+# The engine's matrix ports set the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
-PNR_UTIL_lll_engine := 26
+PNR_UTIL_lll_engine := 24
 PNR_HALO_lll_engine := 10 10
 PNR_MACROS_lll_engine :=
 PNR_BLOCKS_lll_engine := lll_core lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
-PNR_PIN_TRACKS_lll_engine := 2
+PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
 # Both hold repairs before routing stop at their limit of buffers with inputs of the core still short,
 # so timing is repaired again on the extracted routes, with a margin of 5 ps.
