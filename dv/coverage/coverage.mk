@@ -26,7 +26,8 @@ COV_TOP_TESTS_full ?= $(COV_TOP_COMMON) random_mixed_b layers_modulations random
   ch_early_last ch_late_last invalid_descriptor hard_reset flush_restart status_wait packing_gaps \
   bank_reuse_short_backpressure lll_cap lll_corner iter_store_rescore iter_window_wrap iter_unwritten \
   iter_truncated_store iter_ch_error iter_apr_early_last iter_apr_late_last iter_soft_reset iter_status_wait \
-  ctx_readback_loads ctx_readback_busy lll_cap_degenerate prep_loaded credits_full iter_push_on_pop
+  ctx_readback_loads ctx_readback_busy lll_cap_degenerate prep_loaded credits_full iter_push_on_pop \
+  lll_d_saturated
 COV_TOP_TESTS_nolr ?= $(COV_TOP_COMMON) iter_store_rescore iter_window_wrap
 COV_TOP_TESTS_noiter ?= $(COV_TOP_COMMON) lll_cap lll_degenerate
 
