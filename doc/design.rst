@@ -614,6 +614,15 @@ Both routed netlists were proved equal to the RTL with the blocks compared at th
 
 The core and the Q store time these inputs at the full 30 % share in their own layouts, so whatever logic and wire the engine puts between its port and a block's pin must fit into the slack that the block's own paths leave. Moving the Q store towards the ports could shorten the first path, but no placement meets the second, so no further layout setting was tried. The engine needs these inputs registered in front of the blocks, or smaller input shares at the blocks' pins that face its logic.
 
+The engine now registers every beat it takes, has a skid entry behind its output register and registers the Q row of the unload in front of the core (Lattice reduction), and it was laid out on the core of fa8e267 (run 3 of the core above) with the Q store and the Givens rotation of aa556f1:
+
+* At 6149c83 (``PNR_CORES=2``, 1,946 cells after synthesis with the three boxes, 26 % utilization, 80 um channels), detailed routing stopped with 908 violations at the core's south-west corner, where the ``group_r`` pins of its south edge turn west to their ports. The worst setup paths before routing ran from ``out_ready`` to the core's ``unload_take`` (-278 ps) and from the Q store's unload row across the die to the core (-138 ps), and none from the beat inputs.
+* With the skid entry, the Q row register and a west channel of 110 um, at 26 % and a pin at every track, detailed routing stopped with 349 violations, most between neighbouring pins on the north edge.
+* The same RTL without the copies of the select routed with no violation at 26 % with a pin at every other track (108,185 cells, -0.85 ps and -211.1 ps of setup and hold slack at WC, 473.4 ps and -20.8 ps at BC) and at 24 % with a pin at every track (109,775 cells, 3.8 ps and -152.8 ps at WC, 476.1 ps and -90.4 ps at BC). Its worst setup path ran from ``skid_valid`` through the port select to ``out_data``, so the select takes three kept copies of ``skid_valid``. With the copies, 26 % and every other track left two shorts on M5 at pins of the core's south edge.
+* At 7e4d8b9 (``PNR_CORES=4``, 24 % utilization, a pin at every track), the row routed with no DRC violation and every net routed, and the routed netlist was proved equal to the RTL. It has 109,869 cells at 25.7 % after layout, 3.0 ps and -255.4 ps of setup and hold slack at WC and 477.7 ps and -74.7 ps at BC, in a flow of 813 s with a proof of 2 s and 6.05 GB. Hold fails at WC at the core's inputs from the final size reduction (``group_j``, ``group_we``), where the core's model asks for about 160 ps of hold, and at BC at the engine's output ports. Both repairs before routing stopped at their limit of buffers, and the repair on the extracted routes did not close the gap.
+
+The hold misses at WC are at the five inputs of the core that select its write-back (``group_j``, ``group_we``), which reach the core through one input buffer. At WC the virtual clock launches them at 873.6 ps for setup and at 325.9 ps for hold, and the core's model asks for 1,373.8 ps of setup and 155.3 ps of hold at these pins. With the 30 % share and the 20 ps minimum, such a path may take at most 102.5 ps for setup and must take at least 297.0 ps for hold, so no padding fits. The early latency lies below the clock of every register of the engine's own logic (841 to 973 ps at WC, 497 to 563 ps at BC). An early latency taken from these registers, a smaller share at these pins or a smaller need at the core's pins would open the window. At BC the misses are at ``r_mat`` from the core (48 ps) and at ``out_hdr`` through the select (5 ps), under the one latency for both corners.
+
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
 
