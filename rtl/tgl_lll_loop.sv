@@ -467,8 +467,8 @@ module tgl_lll_loop
     g1_cg <= mu_product(swap_a, w);
     g1_sg <= mu_product(swap_c, w);
     if (g1_valid) begin
-      cg <= givens_round((WIDE_W'(g1_cg.high) <<< RECIP_HALF_W) + WIDE_W'(g1_cg.low));
-      sg <= givens_round((WIDE_W'(g1_sg.high) <<< RECIP_HALF_W) + WIDE_W'(g1_sg.low));
+      cg <= givens_pair_round((WIDE_W'(g1_cg.high) <<< RECIP_HALF_W) + WIDE_W'(g1_cg.low));
+      sg <= givens_pair_round((WIDE_W'(g1_sg.high) <<< RECIP_HALF_W) + WIDE_W'(g1_sg.low));
     end
   end
 

@@ -33,7 +33,6 @@ package tgl_lll_pkg;
   typedef logic signed [T_W-1:0] tint_t;
   typedef logic signed [MU_W-1:0] mu_t;
   typedef word_t [DIM-1:0] rvec_t;
-  typedef rvec_t [DIM-1:0] rmat_t;  // [row][column]
   typedef tint_t [DIM-1:0] tvec_t;
   typedef tvec_t [DIM-1:0] tmat_t;  // [row][column]
   typedef logic [DIM-1:0][RECIP_W-1:0] recip_vec_t;
@@ -56,14 +55,6 @@ package tgl_lll_pkg;
     product.low  = value * $signed({1'b0, recip[RECIP_HALF_W-1:0]});
     product.high = value * $signed({1'b0, recip[RECIP_W-1:RECIP_HALF_W]});
     return product;
-  endfunction
-
-  // rnd(R x recip, 24) as a wide signed value
-  function automatic logic signed [WIDE_W-1:0] mu_round(input mu_product_t product);
-    logic signed [WIDE_W-1:0] sum;
-    sum = (WIDE_W'(product.high) <<< RECIP_HALF_W) + WIDE_W'(product.low) +
-        (WIDE_W'(1) <<< (MU_SHIFT - 1));
-    return sum >>> MU_SHIFT;
   endfunction
 
   // The same product of an 18-bit entry of the loop
@@ -140,8 +131,12 @@ package tgl_lll_pkg;
     return (value + (WIDE_W'(1) <<< (GIVENS_FRAC - 1))) >>> GIVENS_FRAC;
   endfunction
 
-  // A rounded cg or sg is held to 1.0, so a rotated diagonal never grows past its old value.
   function automatic word_t givens_round(input logic signed [WIDE_W-1:0] value);
+    return sat_word(givens_scale(value));
+  endfunction
+
+  // A rounded cg or sg is held to 1.0, so a rotated diagonal never grows past its old value.
+  function automatic word_t givens_pair_round(input logic signed [WIDE_W-1:0] value);
     logic signed [WIDE_W-1:0] scaled;
     scaled = givens_scale(value);
     if (scaled > WIDE_W'(1 << GIVENS_FRAC)) return word_t'(1 << GIVENS_FRAC);
