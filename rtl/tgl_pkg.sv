@@ -156,21 +156,22 @@ package tgl_pkg;
   } mat_hdr_t;
 
   // CONTEXT PREPARATION BEATS
-  // Order per context: TINV 0-3, T 0-3 and BOUNDS (reduction builds only), DIAG 0-1, RCOL 0-15,
+  // Order per context: TINV 0-7, T 0-7 and BOUNDS (reduction builds only), DIAG 0-1, RCOL 0-15,
   // QROW 0-15. DIAG and BOUNDS always come before the first RCOL.
   typedef enum logic [2:0] {
     PREP_DIAG   = 3'd0,  // index 0: recip_i at [24i+:24]; index 1: d_i at [16i+:16]
     PREP_RCOL   = 3'd1,  // index l: R[i][l] at [16i+:16], S5.10
     PREP_QROW   = 3'd2,  // index r: Q[r][m] at [16m+:16], S1.14
-    PREP_T      = 3'd3,  // index b: T[4b+i][j] at [128i+8j+:8]
-    PREP_TINV   = 3'd4,  // index b: Tinv[4b+i][j] at [128i+8j+:8]
+    PREP_T      = 3'd3,  // index b: T[2b+i][j] at [256i+16j+:16]
+    PREP_TINV   = 3'd4,  // index b: Tinv[2b+i][j] at [256i+16j+:16]
     PREP_BOUNDS = 3'd5   // zmin_l at [8l+:8], zmax_l at [128+8l+:8]
   } prep_kind_e;
 
   localparam int PREP_W = 512;
   localparam int PREP_BEATS_QR = 34;  // DIAG 0-1, RCOL 0-15, QROW 0-15
-  localparam int PREP_BEATS_LLL = 42;  // TINV 0-3, T 0-3, then the QR beats
-  localparam int PREP_BEATS_LR = 43;  // with BOUNDS after T 3
+  localparam int PREP_T_BEATS = 8;  // beats of T, and as many of Tinv
+  localparam int PREP_BEATS_LLL = 50;  // TINV 0-7, T 0-7, then the QR beats
+  localparam int PREP_BEATS_LR = 51;  // with BOUNDS after T 7
 
   typedef struct packed {
     logic             cap_reached;
@@ -180,9 +181,10 @@ package tgl_pkg;
   } lll_status_t;
 
   // LATTICE REDUCTION
-  localparam int T_W = 8;  // T and Tinv entries, S7.0 within [-T_MAX, T_MAX]
-  localparam int T_MAX = 127;
-  localparam int MU_MAX = 127;
+  localparam int T_W = 16;  // T and Tinv entries, S15.0 within [-T_MAX, T_MAX]
+  localparam int T_MAX = 32767;
+  localparam int MU_MAX = 32767;
+  localparam int Z_MAX = 127;  // lattice integers and bounds within [-Z_MAX, Z_MAX]
   localparam int RHO2_W = 32;  // a^2 + c^2 of S5.10 codes, fraction 20
   localparam int RHO2_MIN = 1 << 10;  // smaller a^2 + c^2 is taken times 2^RHO2_SCALE
   localparam int RHO2_SCALE = 10;  // a and c times 2^(RHO2_SCALE / 2)
@@ -202,7 +204,7 @@ package tgl_pkg;
     logic signed [Z_W-1:0]             zmax;
   } kb_level_t;
 
-  // LLR load beat 0; beats 1 to 4 carry T rows 4(b-1) to 4(b-1)+3 in PREP_T packing
+  // LLR load beat 0; beats 1 to 8 carry T rows 2(b-1) and 2(b-1)+1 in PREP_T packing
   typedef struct packed {
     logic [PERM_W-1:0]   perm;
     logic [DATA_W-1:0]   sigma2;
@@ -210,7 +212,8 @@ package tgl_pkg;
     logic                error;
   } llr_base_t;
 
-  localparam int LLR_LD_BEATS_LR = 5;
+  localparam int LLR_LD_BEATS_LR = 9;
+  localparam int LLR_LD_BEAT_W = $clog2(LLR_LD_BEATS_LR);
 
   localparam int ROT_BEATS = 18;  // 16 rows of Q, then reciprocals, then displacement
   localparam int ROT_BEAT_RECIP = 16;
