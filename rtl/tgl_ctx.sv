@@ -33,7 +33,7 @@ module tgl_ctx
   localparam int BASE_W = $bits(llr_base_t);
   localparam int STATUS_W = $bits(lll_status_t);
   localparam int LLR_REC_W = BASE_W + (LR_EN != 0 ? STATUS_W : 0);
-  localparam int XFORM_WORDS = 8;  // four row blocks of T, then four of Tinv
+  localparam int XFORM_WORDS = 8;  // two rows of T, or of Tinv, per word
   localparam int XFORM_AW = CTX_W + $clog2(XFORM_WORDS);
   localparam int BANKS = 2;  // even and odd words of the rotation and transform memories
   localparam int TREE_AHEAD = 3;  // write stages from the prep input to a tree row write
@@ -67,60 +67,66 @@ module tgl_ctx
   localparam int LLR_WIDTH = mem_width(NUM_CTX, LLR_REC_W, 128);
   localparam int XFORM_BANK_DEPTH = mem_depth(NUM_CTX * XFORM_WORDS / BANKS, PREP_W);
   localparam int XFORM_BANK_AW = $clog2(XFORM_BANK_DEPTH);
+  localparam int TINV_DEPTH = mem_depth(NUM_CTX * XFORM_WORDS, PREP_W);
+  localparam int TINV_AW = $clog2(TINV_DEPTH);
+  localparam int LLR_BEAT_W = $clog2(LLR_LD_BEATS_LR);
 
   // READ SCHEDULE SIGNALS
-  logic        [    BANKS-1:0] rot_busy;  // bank read at the port in the next cycle
-  logic        [    BANKS-1:0] xform_busy;
-  logic                        rot_read;  // request, at the port one cycle later
-  logic        [   ROT_AW-1:0] rot_raddr;
-  logic        [          4:0] rot_rbeat;
-  logic                        rot_rentry;
-  logic        [          3:0] tree_read;
-  logic        [    CTX_W-1:0] tree_raddr                                           [4];
-  logic        [          1:0] tree_rlevel                                          [4];
-  logic        [          3:0] tree_rentry;
-  logic                        llr_read;
-  logic        [    CTX_W-1:0] llr_raddr;
-  logic                        xform_read;
-  logic        [ XFORM_AW-1:0] xform_raddr;
-  logic        [          2:0] llr_rbeat;
-  logic                        llr_rentry;
+  logic        [     BANKS-1:0] rot_busy;  // bank read at the port in the next cycle
+  logic        [     BANKS-1:0] xform_busy;
+  logic                         rot_read;  // request, at the port one cycle later
+  logic        [    ROT_AW-1:0] rot_raddr;
+  logic        [           4:0] rot_rbeat;
+  logic                         rot_rentry;
+  logic        [           3:0] tree_read;
+  logic        [     CTX_W-1:0] tree_raddr                                           [4];
+  logic        [           1:0] tree_rlevel                                          [4];
+  logic        [           3:0] tree_rentry;
+  logic                         llr_read;
+  logic        [     CTX_W-1:0] llr_raddr;
+  logic                         xform_read;
+  logic        [  XFORM_AW-1:0] xform_raddr;
+  logic        [LLR_BEAT_W-1:0] llr_rbeat;
+  logic                         llr_rentry;
 
   // READBACK SIGNALS
-  logic                        rb_req_bank;
-  logic        [    PRB_W-1:0] rb_req_prb;
-  ctx_state_e                  rb_ctx_state;
-  logic        [   SLOT_W-1:0] rb_ctx_owner;
-  logic                        rb_rot_read;
-  logic                        rb_tree_read;
-  logic                        rb_llr_read;
-  logic                        rb_xform_read;
-  logic        [   ROT_AW-1:0] rb_rot_addr;
-  logic        [    CTX_W-1:0] rb_ctx;
-  logic        [ XFORM_AW-1:0] rb_xform_addr;
-  logic        [          7:0] rb_word;  // low byte of the word index
+  logic                         rb_req_bank;
+  logic        [     PRB_W-1:0] rb_req_prb;
+  ctx_state_e                   rb_ctx_state;
+  logic        [    SLOT_W-1:0] rb_ctx_owner;
+  logic                         rb_rot_read;
+  logic                         rb_tree_read;
+  logic                         rb_llr_read;
+  logic                         rb_xform_read;
+  logic                         rb_tinv_read;
+  logic        [    ROT_AW-1:0] rb_rot_addr;
+  logic        [     CTX_W-1:0] rb_ctx;
+  logic        [  XFORM_AW-1:0] rb_xform_addr;  // T or Tinv word
+  logic        [           7:0] rb_word;  // low byte of the word index
 
   // WRITE SIDE SIGNALS
-  logic                        rot_we;
-  logic        [   ROT_AW-1:0] rot_waddr;
-  logic        [   PREP_W-1:0] rot_wdata;
-  logic                        tree_we;
-  logic        [          1:0] tree_wgroup;
-  logic        [    CTX_W-1:0] tree_waddr;
-  kb_level_t                   tree_wlevel                                          [4];
-  logic                        xform_we;
-  logic        [ XFORM_AW-1:0] xform_waddr;
-  logic        [   PREP_W-1:0] xform_wdata;
-  logic                        llr_we;
-  logic        [    CTX_W-1:0] llr_waddr;
-  logic        [LLR_REC_W-1:0] llr_wdata;
-  logic                        ready_set;
-  logic                        ready_done;
-  logic                        ready_bank;
-  logic        [    PRB_W-1:0] ready_prb;
-  logic        [   SLOT_W-1:0] ready_owner;
-  lll_status_t                 ready_status;
-  logic        [          3:0] tree_busy_ahead;
+  logic                         rot_we;
+  logic        [    ROT_AW-1:0] rot_waddr;
+  logic        [    PREP_W-1:0] rot_wdata;
+  logic                         tree_we;
+  logic        [           1:0] tree_wgroup;
+  logic        [     CTX_W-1:0] tree_waddr;
+  kb_level_t                    tree_wlevel                                          [4];
+  logic                         xform_we;
+  logic        [  XFORM_AW-1:0] xform_waddr;
+  logic                         tinv_we;
+  logic        [  XFORM_AW-1:0] tinv_waddr;
+  logic        [    PREP_W-1:0] xform_wdata;
+  logic                         llr_we;
+  logic        [     CTX_W-1:0] llr_waddr;
+  logic        [ LLR_REC_W-1:0] llr_wdata;
+  logic                         ready_set;
+  logic                         ready_done;
+  logic                         ready_bank;
+  logic        [     PRB_W-1:0] ready_prb;
+  logic        [    SLOT_W-1:0] ready_owner;
+  lll_status_t                  ready_status;
+  logic        [           3:0] tree_busy_ahead;
 
   // CONTEXT STATE
   tgl_ctx_state #(
@@ -180,6 +186,8 @@ module tgl_ctx
       .tree_level     (tree_wlevel),
       .xform_we       (xform_we),
       .xform_addr     (xform_waddr),
+      .tinv_we        (tinv_we),
+      .tinv_addr      (tinv_waddr),
       .xform_wdata    (xform_wdata),
       .llr_we         (llr_we),
       .llr_addr       (llr_waddr),
@@ -218,7 +226,8 @@ module tgl_ctx
       .ROT_AW    (ROT_AW),
       .XFORM_AW  (XFORM_AW),
       .LR_EN     (LR_EN),
-      .TREE_AHEAD(TREE_AHEAD)
+      .TREE_AHEAD(TREE_AHEAD),
+      .LLR_BEAT_W(LLR_BEAT_W)
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -247,6 +256,7 @@ module tgl_ctx
   // READBACK
   logic [   PREP_W-1:0] rb_rot_rdata;
   logic [   PREP_W-1:0] rb_xform_rdata;
+  logic [   PREP_W-1:0] rb_tinv_rdata;
   logic [         31:0] tree_rb_word   [GROUPS];
   logic [LLR_REC_W-1:0] llr_record;
 
@@ -279,10 +289,12 @@ module tgl_ctx
       .xform_busy (xform_busy),
       .xform_we   (xform_we),
       .xform_wbank(xform_waddr[0]),
+      .tinv_we    (tinv_we),
       .rot_issue  (rb_rot_read),
       .tree_issue (rb_tree_read),
       .llr_issue  (rb_llr_read),
       .xform_issue(rb_xform_read),
+      .tinv_issue (rb_tinv_read),
       .rot_addr   (rb_rot_addr),
       .ctx        (rb_ctx),
       .xform_addr (rb_xform_addr),
@@ -290,6 +302,7 @@ module tgl_ctx
       .rot_rdata  (rb_rot_rdata),
       .tree_word  (tree_rb_word),
       .xform_rdata(rb_xform_rdata),
+      .tinv_rdata (rb_tinv_rdata),
       .llr_record (llr_record)
   );
 
@@ -532,8 +545,9 @@ module tgl_ctx
     assign unused_pad = ^llr_rdata[LLR_WIDTH-1:LLR_REC_W];
   end
 
-  // TRANSFORM MEMORY
-  // Banked like the rotation memory, so a T or Tinv write waits at most one cycle for a load.
+  // TRANSFORM AND INVERSE MEMORIES
+  // T is banked like the rotation memory, so a T write waits at most one cycle for a load. Tinv has
+  // one bank, which only readback reads.
   logic [PREP_W-1:0] xform_rdata;
   logic              xform_return;
   logic              xform_return_bank;
@@ -569,19 +583,37 @@ module tgl_ctx
 
     assign xform_rdata = bank_rdata[xform_return_bank];
     assign rb_xform_rdata = bank_rdata[rb_xform_addr[0]];
+
+    logic [TINV_AW-1:0] tinv_addr;
+
+    assign tinv_addr = TINV_AW'(tinv_we ? tinv_waddr : rb_xform_addr);
+
+    tgl_ram_sp #(
+        .DEPTH(TINV_DEPTH),
+        .WIDTH(PREP_W)
+    ) u_tinv_mem (
+        .clk  (clk),
+        .en   (tinv_we || rb_tinv_read),
+        .we   (tinv_we),
+        .addr (tinv_addr),
+        .wdata(xform_wdata),
+        .rdata(rb_tinv_rdata)
+    );
   end else begin : g_no_xform
     logic unused_xform;
 
     assign xform_rdata = '0;
     assign rb_xform_rdata = '0;
+    assign rb_tinv_rdata = '0;
     assign xform_busy = '0;
     assign unused_xform = xform_we ^ (^xform_waddr) ^ (^xform_wdata) ^ (^xform_raddr) ^
-        (^rb_xform_addr) ^ rb_xform_read ^ xform_return_bank;
+        (^rb_xform_addr) ^ rb_xform_read ^ xform_return_bank ^ tinv_we ^ (^tinv_waddr) ^
+        rb_tinv_read;
   end
 
   // LLR LOADS
-  logic [2:0] llr_return_beat;
-  logic       llr_return_entry;
+  logic [LLR_BEAT_W-1:0] llr_return_beat;
+  logic                  llr_return_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) begin

@@ -3,10 +3,11 @@ module tgl_ctx_check
   import tgl_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter int NUM_BANKS = tgl_pkg::NUM_BANKS,
-    parameter int NUM_PRB   = tgl_pkg::NUM_PRB,
+    parameter int NUM_BANKS  = tgl_pkg::NUM_BANKS,
+    parameter int NUM_PRB    = tgl_pkg::NUM_PRB,
     // verilator lint_on VARHIDDEN
-    parameter int LR_EN     = 0
+    parameter int LR_EN      = 0,
+    parameter int LLR_BEAT_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +39,7 @@ module tgl_ctx_check
     input logic [MAX_LEVELS-1:0] kb_entry,
     input logic                  llr_valid,
     input logic                  llr_entry,
-    input logic [           2:0] llr_beat,
+    input logic [LLR_BEAT_W-1:0] llr_beat,
 
     // PREP
     input logic                     prep_valid,
@@ -64,6 +65,8 @@ module tgl_ctx_check
     input logic [1:0] xform_busy,
     input logic       xform_we,
     input logic       xform_wbank,
+    input logic       tinv_we,
+    input logic       tinv_read,    // readback
 
     // READBACK
     input logic        rb_req,
@@ -232,12 +235,12 @@ module tgl_ctx_check
 
   for (genvar beat = 0; beat < LLR_BEATS; beat++) begin : g_llr
     assert property (@(posedge clk) disable iff (reset)
-        trigger_history[LLR_OFF+beat-1] |-> llr_valid && llr_beat == 3'(beat) &&
+        trigger_history[LLR_OFF+beat-1] |-> llr_valid && llr_beat == LLR_BEAT_W'(beat) &&
         llr_entry == entry_history[LLR_OFF+beat-1])
     else $error("llr beat %0d not loaded on schedule", beat);
 
     assert property (@(posedge clk) disable iff (reset)
-        llr_valid && llr_beat == 3'(beat) |-> trigger_history[LLR_OFF+beat-1])
+        llr_valid && llr_beat == LLR_BEAT_W'(beat) |-> trigger_history[LLR_OFF+beat-1])
     else $error("llr beat %0d loaded without a trigger", beat);
   end
 
@@ -257,8 +260,15 @@ module tgl_ctx_check
   assert property (@(posedge clk) disable iff (reset) !(xform_we && xform_busy[xform_wbank]))
   else $error("transform write collides with a scheduled read");
 
-  assert property (@(posedge clk) disable iff (reset) LR_EN == 0 |-> xform_busy == '0 && !xform_we)
-  else $error("transform memory used without the reduction");
+  assert property (@(posedge clk) disable iff (reset)
+      LR_EN == 0 |-> xform_busy == '0 && !xform_we && !tinv_we)
+  else $error("transform or inverse memory used without the reduction");
+
+  assert property (@(posedge clk) disable iff (reset) !(xform_we && tinv_we))
+  else $error("T and Tinv written in one cycle");
+
+  assert property (@(posedge clk) disable iff (reset) !(tinv_we && tinv_read))
+  else $error("Tinv readback collides with a write");
 
   // PREP STREAM
   logic [5:0] prep_beat;
@@ -278,7 +288,7 @@ module tgl_ctx_check
       prep_valid && prep_beat != '0 && prep_valid_q |-> prep_hdr == prep_hdr_q)
   else $error("prep header changed within a context");
 
-  // Beat order: TINV 0-3, T 0-3 and BOUNDS with the reduction, then DIAG 0-1, RCOL 0-15, QROW 0-15.
+  // Beat order: TINV 0-7, T 0-7 and BOUNDS with the reduction, then DIAG 0-1, RCOL 0-15, QROW 0-15.
   localparam int QR_FIRST = LR_EN != 0 ? PREP_BEATS_LR - PREP_BEATS_QR : 0;
   localparam int RCOL_FIRST = QR_FIRST + 2;
   localparam int QROW_FIRST = RCOL_FIRST + MAX_LEVELS;
@@ -287,12 +297,12 @@ module tgl_ctx_check
   logic [3:0] expect_index;
 
   always_comb begin
-    if (int'(prep_beat) < 4 && QR_FIRST != 0) begin
+    if (int'(prep_beat) < PREP_T_BEATS && QR_FIRST != 0) begin
       expect_kind  = PREP_TINV;
       expect_index = 4'(prep_beat);
-    end else if (int'(prep_beat) < 8 && QR_FIRST != 0) begin
+    end else if (int'(prep_beat) < 2 * PREP_T_BEATS && QR_FIRST != 0) begin
       expect_kind  = PREP_T;
-      expect_index = 4'(int'(prep_beat) - 4);
+      expect_index = 4'(int'(prep_beat) - PREP_T_BEATS);
     end else if (int'(prep_beat) < QR_FIRST) begin
       expect_kind  = PREP_BOUNDS;
       expect_index = '0;
@@ -324,7 +334,7 @@ module tgl_ctx_check
     for (int level = 0; level < MAX_LEVELS; level++) begin
       low  = data[Z_W*level+:Z_W];
       high = data[MAX_LEVELS*Z_W+Z_W*level+:Z_W];
-      if (low < -Z_W'(T_MAX) || high < -Z_W'(T_MAX) || low > high) return 1'b0;
+      if (low < -Z_W'(Z_MAX) || high < -Z_W'(Z_MAX) || low > high) return 1'b0;
     end
     return data[PREP_W-1:2*MAX_LEVELS*Z_W] == '0;
   endfunction
@@ -363,13 +373,21 @@ module tgl_ctx_check
   // WRITE HOLD
   // A beat waits in the write stage only for a load read of its own memory. Loads read the
   // rotation and transform banks in turn and the levels of a tree group at least six cycles apart,
-  // so one wait is a single cycle. The last beat also waits for the llr read, after which a
-  // rotation load can be back on its bank, so it may wait three cycles.
-  localparam int XFORM_HOLD_BEATS = LR_EN != 0 ? 8 : 0;
+  // so one wait is a single cycle. Nothing but readback reads Tinv, so TINV beats never wait. The
+  // last beat also waits for the llr read, after which a rotation load can be back on its bank, so
+  // it may wait three cycles.
+  localparam int XFORM_HOLD_BEATS = LR_EN != 0 ? PREP_T_BEATS : 0;
   localparam int TREE_HOLD_BEATS = MAX_LEVELS / 4;
   localparam int LAST_HOLD = 3;
   localparam int HOLD_BOUND = XFORM_HOLD_BEATS + ROT_BEATS + TREE_HOLD_BEATS + LAST_HOLD - 1;
   localparam int HOLD_W = $clog2(HOLD_BOUND + 2);
+  localparam int HOLD_BUDGET = LR_EN != 0 ? 32 : 24;  // share of the preparation chain
+
+  if (HOLD_BOUND > HOLD_BUDGET) begin : g_hold_budget
+    $error(
+        "write holds of %0d cycles exceed the %0d of the preparation chain", HOLD_BOUND, HOLD_BUDGET
+    );
+  end
 
   logic              stage_valid;
   logic              stage_stall;
@@ -387,7 +405,7 @@ module tgl_ctx_check
     end else begin
       case (prep_kind)
         PREP_DIAG, PREP_QROW: beat_limit = 2'd1;
-        PREP_T, PREP_TINV: beat_limit = 2'(LR_EN != 0);
+        PREP_T: beat_limit = 2'(LR_EN != 0);
         PREP_RCOL: beat_limit = 2'(prep_index[1:0] == 2'd3);
         default: beat_limit = 2'd0;
       endcase
@@ -442,9 +460,10 @@ module tgl_ctx_check
 endmodule
 
 bind tgl_ctx tgl_ctx_check #(
-    .NUM_BANKS(NUM_BANKS),
-    .NUM_PRB  (NUM_PRB),
-    .LR_EN    (LR_EN)
+    .NUM_BANKS (NUM_BANKS),
+    .NUM_PRB   (NUM_PRB),
+    .LR_EN     (LR_EN),
+    .LLR_BEAT_W(LLR_BEAT_W)
 ) u_ctx_check (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -490,6 +509,8 @@ bind tgl_ctx tgl_ctx_check #(
     .xform_busy   (xform_busy),
     .xform_we     (xform_we),
     .xform_wbank  (xform_waddr[0]),
+    .tinv_we      (tinv_we),
+    .tinv_read    (rb_tinv_read),
     .rb_req       (rb.req),
     .rb_addr      (rb.addr),
     .rb_ack       (rb.ack)

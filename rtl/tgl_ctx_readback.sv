@@ -37,21 +37,24 @@ module tgl_ctx_readback
     input logic [BANKS-1:0] xform_busy,
     input logic             xform_we,
     input logic             xform_wbank,
+    input logic             tinv_we,
 
     // MEMORY READS
     output logic                rot_issue,
     output logic                tree_issue,
     output logic                llr_issue,
     output logic                xform_issue,
+    output logic                tinv_issue,
     output logic [  ROT_AW-1:0] rot_addr,
     output logic [   CTX_W-1:0] ctx,
-    output logic [XFORM_AW-1:0] xform_addr,
+    output logic [XFORM_AW-1:0] xform_addr,   // T or Tinv word
     output logic [         7:0] word,         // low byte of the word index
 
     // READ DATA
     input logic [   PREP_W-1:0] rot_rdata,
     input logic [         31:0] tree_word  [MAX_LEVELS / 4],
     input logic [   PREP_W-1:0] xform_rdata,
+    input logic [   PREP_W-1:0] tinv_rdata,
     input logic [LLR_REC_W-1:0] llr_record
 );
 
@@ -70,7 +73,8 @@ module tgl_ctx_readback
     RB_ROT,
     RB_TREE,
     RB_LLR,
-    RB_XFORM
+    RB_XFORM,
+    RB_TINV
   } rb_target_e;
 
   localparam logic [3:0] RB_FIELD_ROWS = 4'd0;
@@ -80,7 +84,8 @@ module tgl_ctx_readback
   localparam logic [3:0] RB_FIELD_TINV = 4'd4;
   localparam logic [3:0] RB_FIELD_STATUS = 4'd5;
   localparam logic [3:0] RB_FIELD_STATE = 4'hF;
-  localparam int RB_T_FIRST = 16;  // field 2 word of T[0][0..3]
+  localparam int RB_T_FIRST = 16;  // field 2 word of T[0][0] and T[0][1]
+  localparam int RB_T_WORDS = MAX_LEVELS * MAX_LEVELS / 2;
 
   rb_state_e                 rb_state;
   rb_target_e                rb_target;
@@ -141,12 +146,13 @@ module tgl_ctx_readback
           if (rb_req_field == RB_FIELD_LLR && rb_req_word < 12'd3) begin
             rb_req_target = RB_LLR;
           end else if ((rb_req_field == RB_FIELD_TINV || rb_req_word >= 12'(RB_T_FIRST)) &&
-                       rb_req_t_word < 12'(MAX_LEVELS * 4)) begin
+                       rb_req_t_word < 12'(RB_T_WORDS)) begin
+            // Word 8i + b holds entries 2b and 2b + 1 of row i, which sits in memory word i / 2.
             if (LR_EN != 0) begin
-              rb_req_target = RB_XFORM;
-              rb_req_xform_word = {rb_req_field == RB_FIELD_TINV, rb_req_t_word[5:4]};
-            end else if (rb_req_t_word[5:4] == rb_req_t_word[1:0]) begin
-              rb_req_word_now = 32'd1 << (8 * rb_req_t_word[3:2]);
+              rb_req_target = rb_req_field == RB_FIELD_TINV ? RB_TINV : RB_XFORM;
+              rb_req_xform_word = rb_req_t_word[6:4];
+            end else if (rb_req_t_word[6:4] == rb_req_t_word[2:0]) begin
+              rb_req_word_now = 32'd1 << (16 * rb_req_t_word[3]);
             end
           end
         end
@@ -174,6 +180,7 @@ module tgl_ctx_readback
       RB_XFORM: begin
         rb_free = !xform_busy[rb_xform_addr[0]] && !(xform_we && xform_wbank == rb_xform_addr[0]);
       end
+      RB_TINV: rb_free = !tinv_we;
       default: rb_free = 1'b1;
     endcase
   end
@@ -218,6 +225,7 @@ module tgl_ctx_readback
   assign tree_issue = rb_issue && rb_target == RB_TREE;
   assign llr_issue = rb_issue && rb_target == RB_LLR;
   assign xform_issue = rb_issue && rb_target == RB_XFORM;
+  assign tinv_issue = rb_issue && rb_target == RB_TINV;
   assign rot_addr = rb_rot_addr;
   assign ctx = rb_ctx;
   assign xform_addr = rb_xform_addr;
@@ -257,6 +265,7 @@ module tgl_ctx_readback
         end
         RB_TREE:  rb_data_q <= tree_word[rb_word[7:6]];
         RB_XFORM: rb_data_q <= xform_rdata[32*rb_word[3:0]+:32];
+        RB_TINV:  rb_data_q <= tinv_rdata[32*rb_word[3:0]+:32];
         default: begin
           if (rb_field == RB_FIELD_STATUS) begin
             rb_data_q <= 32'({

@@ -9,7 +9,8 @@ module tgl_ctx_sched
     parameter int ROT_AW     = 14,
     parameter int XFORM_AW   = 13,
     parameter int LR_EN      = 0,
-    parameter int TREE_AHEAD = 3
+    parameter int TREE_AHEAD = 3,
+    parameter int LLR_BEAT_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,12 +36,12 @@ module tgl_ctx_sched
     output logic [      3:0] tree_busy_ahead,
 
     // LLR READS
-    output logic                llr_read,    // base record
-    output logic [   CTX_W-1:0] llr_addr,
-    output logic                xform_read,  // rows of T
-    output logic [XFORM_AW-1:0] xform_addr,
-    output logic [         2:0] llr_beat,
-    output logic                llr_entry
+    output logic                  llr_read,    // base record
+    output logic [     CTX_W-1:0] llr_addr,
+    output logic                  xform_read,  // words of T
+    output logic [  XFORM_AW-1:0] xform_addr,
+    output logic [LLR_BEAT_W-1:0] llr_beat,
+    output logic                  llr_entry
 );
 
   // OFFSETS
@@ -54,6 +55,14 @@ module tgl_ctx_sched
   localparam int NUM_SLOTS = LAST_AGE / RUN_CYCLES + 1;
   localparam int AGE_W = $clog2(LAST_AGE + 1);
   localparam int SLOT_IDX_W = $clog2(NUM_SLOTS);
+
+  if (LLR_BEATS > 2 ** LLR_BEAT_W) begin : g_bad_beat
+    $error("%0d llr load beats do not fit a %0d-bit beat index", LLR_BEATS, LLR_BEAT_W);
+  end
+
+  if (XFORM_AW != CTX_W + 3) begin : g_bad_xform
+    $error("the transform memory holds eight words per context");
+  end
 
   function automatic int tree_off(input int level);
     return stage_start(MAX_LEVELS - 1 - level) + LOAD_SLACK;
@@ -213,7 +222,8 @@ module tgl_ctx_sched
     end
   end
 
-  // Beat 0 reads the base record, and in reduction builds beats 1 to 4 read the rows of T.
+  // Beat 0 reads the base record, and in reduction builds beats 1 to 8 read the words of T, which
+  // alternate between the transform banks.
   logic llr_loading;
 
   always_ff @(posedge clk) begin
@@ -225,13 +235,13 @@ module tgl_ctx_sched
       llr_beat <= '0;
     end else if (llr_loading) begin
       llr_loading <= int'(llr_beat) != LLR_BEATS - 1;
-      llr_beat <= llr_beat + 3'd1;
+      llr_beat <= llr_beat + LLR_BEAT_W'(1);
     end
   end
 
   assign llr_read   = llr_loading && llr_beat == '0;
   assign xform_read = LR_EN != 0 && llr_loading && llr_beat != '0;
-  assign xform_addr = {llr_addr, 1'b0, 2'(llr_beat - 3'd1)};
+  assign xform_addr = {llr_addr, 3'(llr_beat - LLR_BEAT_W'(1))};
 
   always_ff @(posedge clk) begin
     if (llr_match) begin

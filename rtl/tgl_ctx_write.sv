@@ -7,7 +7,7 @@ module tgl_ctx_write
     // verilator lint_on VARHIDDEN
     parameter int CTX_W      = 10,
     parameter int ROT_AW     = 14,
-    parameter int XFORM_AW   = 13,                // T rows in words 0-3, Tinv rows in words 4-7
+    parameter int XFORM_AW   = 13,                // eight words of T, or of Tinv, per context
     parameter int LLR_REC_W  = 65,
     parameter int LR_EN      = 0,
     parameter int TREE_AHEAD = 3
@@ -35,10 +35,12 @@ module tgl_ctx_write
     output logic      [CTX_W-1:0] tree_addr,
     output kb_level_t             tree_level[4], // levels 4g to 4g+3 of the row
 
-    // TRANSFORM MEMORY
+    // TRANSFORM AND INVERSE MEMORIES
     output logic                xform_we,
     output logic [XFORM_AW-1:0] xform_addr,
-    output logic [  PREP_W-1:0] xform_wdata,
+    output logic                tinv_we,
+    output logic [XFORM_AW-1:0] tinv_addr,
+    output logic [  PREP_W-1:0] xform_wdata, // two rows of T or Tinv
 
     // LLR MEMORY
     output logic                 llr_we,
@@ -65,7 +67,7 @@ module tgl_ctx_write
   end
 
   if (XFORM_AW != CTX_W + 3) begin : g_bad_xform
-    $error("the transform memory holds eight words per context");
+    $error("the transform and inverse memories hold eight words per context");
   end
 
   function automatic logic [CTX_W-1:0] ctx_index(input logic bank, input logic [PRB_W-1:0] prb);
@@ -106,6 +108,7 @@ module tgl_ctx_write
   logic [DATA_W-1:0] in_column[MAX_LEVELS];  // R[i][l] of an RCOL beat
   logic in_is_rot;
   logic in_is_xform;
+  logic in_is_tinv;
   logic in_advance;
   logic accept;
 
@@ -114,14 +117,16 @@ module tgl_ctx_write
   logic [4:0] prep_word;
 
   assign in_is_rot   = in_kind == PREP_DIAG || in_kind == PREP_QROW;
-  assign in_is_xform = LR_EN != 0 && (in_kind == PREP_T || in_kind == PREP_TINV);
+  assign in_is_xform = LR_EN != 0 && in_kind == PREP_T;
+  assign in_is_tinv  = LR_EN != 0 && in_kind == PREP_TINV;
 
   // A tree row is written with the last level of its group, so that beat waits for a free port.
+  // Only readback reads the inverse memory, and it waits for writes, so a TINV beat never waits.
   always_comb begin
     case (in_kind)
       PREP_DIAG, PREP_QROW: in_advance = !rot_busy[in_rot_addr[0]];
       PREP_RCOL: in_advance = in_index[1:0] != 2'd3 || !tree_busy_ahead[in_index[3:2]];
-      PREP_T, PREP_TINV: in_advance = !in_is_xform || !xform_busy[in_index[0]];
+      PREP_T: in_advance = !in_is_xform || !xform_busy[in_index[0]];
       default: in_advance = 1'b1;
     endcase
     if (in_last && llr_busy) in_advance = 1'b0;
@@ -174,13 +179,15 @@ module tgl_ctx_write
     end
   end
 
-  // ROTATION, TRANSFORM AND LLR WRITES
+  // ROTATION, TRANSFORM, INVERSE AND LLR WRITES
   assign rot_we = in_valid && in_advance && in_is_rot;
   assign rot_addr = in_rot_addr;
   assign rot_wdata = in_data;
 
   assign xform_we = in_valid && in_advance && in_is_xform;
-  assign xform_addr = {in_ctx, in_kind == PREP_TINV, in_index[1:0]};
+  assign xform_addr = {in_ctx, in_index[2:0]};
+  assign tinv_we = in_valid && in_advance && in_is_tinv;
+  assign tinv_addr = {in_ctx, in_index[2:0]};
   assign xform_wdata = in_data;
 
   assign llr_we = in_valid && in_advance && in_last;
