@@ -1,4 +1,4 @@
-// Lattice bounds per level from the reduced T^-1, inserted into the context beats after T 3.
+// Lattice bounds per level from the reduced T^-1, inserted into the context beats after T 7.
 module tgl_bounds
   import tgl_pkg::*;
 (
@@ -9,14 +9,19 @@ module tgl_bounds
           tgl_prep_if.source prep_out
 );
 
-  localparam int ROWS = 4;  // rows of T^-1 per beat
+  localparam int ROWS = PREP_W / (MAX_LEVELS * T_W);  // rows of T^-1 per beat
+  localparam int BLOCK_W = $clog2(PREP_T_BEATS);
   localparam int OMEGA_END = int'(omega_max(MOD_QAM256));  // largest |wmin| or |wmax|
   localparam int TERM_MAX = T_MAX * OMEGA_END;
   localparam int TERM_W = $clog2(TERM_MAX + 1) + 1;
   localparam int QUAD_W = $clog2(4 * TERM_MAX + 1) + 1;  // sum of 4 terms
   localparam int SUM_W = $clog2(MAX_LEVELS * TERM_MAX + 1) + 1;  // exact row sum
-  localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_W'(T_MAX);
-  localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(T_MAX);
+  localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_W'(Z_MAX);
+  localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(Z_MAX);
+
+  if (ROWS * PREP_T_BEATS != MAX_LEVELS) begin : g_rows_error
+    $error("tgl_bounds: %0d beats of %0d rows do not hold T^-1", PREP_T_BEATS, ROWS);
+  end
 
   // OUTPUT REGISTER
   logic                     out_valid;
@@ -47,12 +52,13 @@ module tgl_bounds
       out_fresh <= take_in;
       if (take_in || take_bounds) out_valid <= 1'b1;
       else if (prep_out.ready) out_valid <= 1'b0;
-      if (take_in && prep_in.kind == PREP_T && prep_in.index == 4'd3) insert_pending <= 1'b1;
+      if (take_in && prep_in.kind == PREP_T && prep_in.index == 4'(PREP_T_BEATS - 1))
+        insert_pending <= 1'b1;
       else if (take_bounds) insert_pending <= 1'b0;
     end
   end
 
-  // The inserted beat keeps the header and status of the T 3 beat before it.
+  // The inserted beat keeps the header and status of the T 7 beat before it.
   always_ff @(posedge clk) begin
     if (take_in) begin
       out_last   <= prep_in.last;
@@ -80,7 +86,7 @@ module tgl_bounds
   // TERMS
   // Each T^-1 entry is scaled by the end of the constellation that minimizes or maximizes it.
   // Entries of columns at or above n count as zero.
-  function automatic logic signed [TERM_W-1:0] scale(input logic signed [Z_W-1:0] entry,
+  function automatic logic signed [TERM_W-1:0] scale(input logic signed [T_W-1:0] entry,
                                                      input logic signed [Z_W-1:0] factor);
     logic signed [TERM_W-1:0] wide;
     wide = TERM_W'(entry);
@@ -96,16 +102,16 @@ module tgl_bounds
     endcase
   endfunction
 
-  logic                     term_valid;
-  logic        [       1:0] term_block;
-  logic signed [   Z_W-1:0] term_wmin;
-  logic signed [   Z_W-1:0] term_wmax;
-  logic        [       3:0] term_layers;
-  logic signed [TERM_W-1:0] term_low    [ROWS][MAX_LEVELS];
-  logic signed [TERM_W-1:0] term_high   [ROWS][MAX_LEVELS];
-  logic signed [   Z_W-1:0] out_wmin;
-  logic signed [   Z_W-1:0] out_wmax;
-  logic                     out_tinv;
+  logic                      term_valid;
+  logic        [BLOCK_W-1:0] term_block;
+  logic signed [    Z_W-1:0] term_wmin;
+  logic signed [    Z_W-1:0] term_wmax;
+  logic        [        3:0] term_layers;
+  logic signed [ TERM_W-1:0] term_low    [ROWS][MAX_LEVELS];
+  logic signed [ TERM_W-1:0] term_high   [ROWS][MAX_LEVELS];
+  logic signed [    Z_W-1:0] out_wmin;
+  logic signed [    Z_W-1:0] out_wmax;
+  logic                      out_tinv;
 
   // The terms are taken from the output register, so no input port drives the multiples.
   assign out_wmin = omega_min(out_hdr.modulation);
@@ -119,14 +125,14 @@ module tgl_bounds
 
   always_ff @(posedge clk) begin
     if (out_tinv) begin
-      term_block  <= out_index[1:0];
+      term_block  <= out_index[BLOCK_W-1:0];
       term_wmin   <= out_wmin;
       term_wmax   <= out_wmax;
       term_layers <= out_hdr.layers;
       for (int row = 0; row < ROWS; row++) begin
         for (int col = 0; col < MAX_LEVELS; col++) begin
-          logic signed [Z_W-1:0] entry;
-          entry = out_data[MAX_LEVELS*Z_W*row+Z_W*col+:Z_W];
+          logic signed [T_W-1:0] entry;
+          entry = out_data[MAX_LEVELS*T_W*row+T_W*col+:T_W];
           if (col >= 2 * int'(out_hdr.layers)) entry = '0;
           term_low[row][col]  <= scale(entry, entry > 0 ? out_wmin : out_wmax);
           term_high[row][col] <= scale(entry, entry > 0 ? out_wmax : out_wmin);
@@ -136,13 +142,13 @@ module tgl_bounds
   end
 
   // PARTIAL SUMS
-  logic                     quad_valid;
-  logic        [       1:0] quad_block;
-  logic signed [   Z_W-1:0] quad_wmin;
-  logic signed [   Z_W-1:0] quad_wmax;
-  logic        [       3:0] quad_layers;
-  logic signed [QUAD_W-1:0] quad_low    [ROWS][4];
-  logic signed [QUAD_W-1:0] quad_high   [ROWS][4];
+  logic                      quad_valid;
+  logic        [BLOCK_W-1:0] quad_block;
+  logic signed [    Z_W-1:0] quad_wmin;
+  logic signed [    Z_W-1:0] quad_wmax;
+  logic        [        3:0] quad_layers;
+  logic signed [ QUAD_W-1:0] quad_low    [ROWS][4];
+  logic signed [ QUAD_W-1:0] quad_high   [ROWS][4];
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.dp_reset) quad_valid <= 1'b0;

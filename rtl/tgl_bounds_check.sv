@@ -2,8 +2,9 @@
 module tgl_bounds_check
   import tgl_pkg::*;
 #(
-    parameter int ROWS  = 4,
-    parameter int SUM_W = 15
+    parameter int ROWS    = 2,
+    parameter int BLOCK_W = 3,
+    parameter int SUM_W   = 23
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,13 +30,13 @@ module tgl_bounds_check
     input logic        [PREP_W-1:0] out_data,
 
     // ROW SUMS BEFORE THE CLAMP
-    input logic                    quad_valid,
-    input logic        [      1:0] quad_block,
-    input logic signed [SUM_W-1:0] sum_low   [ROWS],
-    input logic signed [SUM_W-1:0] sum_high  [ROWS]
+    input logic                      quad_valid,
+    input logic        [BLOCK_W-1:0] quad_block,
+    input logic signed [  SUM_W-1:0] sum_low   [ROWS],
+    input logic signed [  SUM_W-1:0] sum_high  [ROWS]
 );
 
-  localparam int BOUNDS_BEAT = PREP_BEATS_LR - PREP_BEATS_QR - 1;  // right after T 3
+  localparam int BOUNDS_BEAT = PREP_BEATS_LR - PREP_BEATS_QR - 1;  // right after T 7
 
   logic reset;
   logic was_reset;
@@ -96,8 +97,9 @@ module tgl_bounds_check
   else $error("bounds output beat %0d of kind %0d out of place", out_beat, out_kind);
 
   assert property (@(posedge clk) disable iff (reset)
-      out_valid && out_beat == BOUNDS_BEAT - 1 |-> out_kind == PREP_T && out_index == 4'd3)
-  else $error("beat before BOUNDS is not T 3");
+      out_valid && out_beat == BOUNDS_BEAT - 1 |-> out_kind == PREP_T &&
+      out_index == 4'(PREP_T_BEATS - 1))
+  else $error("beat before BOUNDS is not T %0d", PREP_T_BEATS - 1);
 
   assert property (@(posedge clk) disable iff (reset || was_reset)
       out_valid && out_beat != 0 |-> out_hdr == $past(
@@ -118,13 +120,14 @@ module tgl_bounds_check
 
   // BOUND VALUES
   // A plain model of the bounds from the T^-1 rows seen at the input.
-  logic signed [Z_W-1:0] tinv[MAX_LEVELS][MAX_LEVELS];
+  logic signed [T_W-1:0] tinv[MAX_LEVELS][MAX_LEVELS];
 
   always_ff @(posedge clk) begin
     if (in_valid && in_ready && in_kind == PREP_TINV) begin
-      for (int row = 0; row < 4; row++) begin
+      for (int row = 0; row < ROWS; row++) begin
         for (int col = 0; col < MAX_LEVELS; col++) begin
-          tinv[4*in_index[1:0]+row][col] <= in_data[MAX_LEVELS*Z_W*row+Z_W*col+:Z_W];
+          tinv[ROWS*int'(in_index[BLOCK_W-1:0])+row][col] <=
+              in_data[MAX_LEVELS*T_W*row+T_W*col+:T_W];
         end
       end
     end
@@ -147,7 +150,7 @@ module tgl_bounds_check
     end
   endfunction
 
-  function automatic logic sums_match(input logic [1:0] block, input mat_hdr_t hdr,
+  function automatic logic sums_match(input logic [BLOCK_W-1:0] block, input mat_hdr_t hdr,
                                       input logic signed [SUM_W-1:0] sum_low[ROWS],
                                       input logic signed [SUM_W-1:0] sum_high[ROWS]);
     int low;
@@ -171,12 +174,12 @@ module tgl_bounds_check
     logic signed [Z_W-1:0] zmax;
     for (int level = 0; level < MAX_LEVELS; level++) begin
       row_bounds(level, hdr, low, high);
-      low  = low < -T_MAX ? -T_MAX : low;
-      high = high > T_MAX ? T_MAX : high;
+      low  = low < -Z_MAX ? -Z_MAX : low;
+      high = high > Z_MAX ? Z_MAX : high;
       zmin = data[Z_W*level+:Z_W];
       zmax = data[MAX_LEVELS*Z_W+Z_W*level+:Z_W];
       if (int'(zmin) != low || int'(zmax) != high) return 1'b0;
-      if (zmin < -Z_W'(T_MAX) || zmax < -Z_W'(T_MAX) || zmin > zmax) return 1'b0;
+      if (zmin < -Z_W'(Z_MAX) || zmax < -Z_W'(Z_MAX) || zmin > zmax) return 1'b0;
     end
     return data[PREP_W-1:2*MAX_LEVELS*Z_W] == '0;
   endfunction
@@ -200,8 +203,8 @@ module tgl_bounds_check
     clamp_low  = 1'b0;
     clamp_high = 1'b0;
     for (int row = 0; row < ROWS; row++) begin
-      if (sum_low[row] < -SUM_W'(T_MAX)) clamp_low = 1'b1;
-      if (sum_high[row] > SUM_W'(T_MAX)) clamp_high = 1'b1;
+      if (sum_low[row] < -SUM_W'(Z_MAX)) clamp_low = 1'b1;
+      if (sum_high[row] > SUM_W'(Z_MAX)) clamp_high = 1'b1;
     end
   end
 
@@ -213,8 +216,9 @@ module tgl_bounds_check
 endmodule
 
 bind tgl_bounds tgl_bounds_check #(
-    .ROWS (ROWS),
-    .SUM_W(SUM_W)
+    .ROWS   (ROWS),
+    .BLOCK_W(BLOCK_W),
+    .SUM_W  (SUM_W)
 ) u_bounds_check (
     .clk       (clk),
     .rst_n     (rst_n),
