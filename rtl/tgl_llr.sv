@@ -26,7 +26,8 @@ module tgl_llr
   localparam int LABELS = 4;  // label bits per real dimension
   localparam int BITS = 2 * LABELS;  // bits per layer
   localparam int BACK_STAGES = 3;
-  localparam int AMP_W = LR_EN ? 20 : Z_W + 2;  // 2x - 1 before saturation
+  localparam int X_W = $clog2(MAX_LEVELS * T_MAX * (1 << (Z_W - 1)) + 1) + 1;  // x = T z, exact
+  localparam int AMP_W = LR_EN ? X_W + 1 : Z_W + 2;  // 2x - 1 before saturation
   localparam int E_W = 9;  // e = sat(2x - 1, 9)
   localparam int LEVEL_BITS = 6;  // clamped level v
   localparam int SQ_W = 2 * E_W - 1;

@@ -3,29 +3,32 @@ module tgl_llr_back
   import tgl_pkg::*;
 #(
     parameter int CANDS = CAND_PER_BEAT,
-    parameter int AMP_W = 20,
-    parameter int ROWS    = MAX_LEVELS,  // rows of T, one level of x each
-    parameter int COLUMNS = MAX_LEVELS   // columns of T, one lattice integer each
+    parameter int AMP_W = $clog2(MAX_LEVELS * T_MAX * (1 << (Z_W - 1)) + 1) + 2,  // 2x - 1
+    parameter int ROWS = MAX_LEVELS,  // rows of T, one level of x each
+    parameter int COLUMNS = MAX_LEVELS,  // columns of T, one lattice integer each
+    parameter int LD_BEAT_W = LLR_LD_BEAT_W
 ) (
-    input  logic                                          clk,
-    input  logic                                          ld_valid,
-    input  logic                                          ld_entry,
-    input  logic [        2:0]                            ld_beat,
-    input  logic [ PREP_W-1:0]                            ld_data,
-    input  logic                                          in_entry,
-    input  logic [LAYER_W-1:0]                            in_layers,
-    input  logic [  CANDS-1:0][MAX_LEVELS-1:0][  Z_W-1:0] in_z,
-    output logic [  CANDS-1:0][      ROWS-1:0][AMP_W-1:0] amp
+    input  logic                                            clk,
+    input  logic                                            ld_valid,
+    input  logic                                            ld_entry,
+    input  logic [LD_BEAT_W-1:0]                            ld_beat,
+    input  logic [   PREP_W-1:0]                            ld_data,
+    input  logic                                            in_entry,
+    input  logic [  LAYER_W-1:0]                            in_layers,
+    input  logic [    CANDS-1:0][MAX_LEVELS-1:0][  Z_W-1:0] in_z,
+    output logic [    CANDS-1:0][      ROWS-1:0][AMP_W-1:0] amp
 );
 
   // SIZES AND WIDTHS
   localparam int ENTRIES = 2;
-  localparam int ROWS_PER_BEAT = 4;
-  localparam int ROW_BEATS = ROWS / ROWS_PER_BEAT;
   localparam int ROW_BITS = MAX_LEVELS * T_W;
+  localparam int ROWS_PER_BEAT = PREP_W / ROW_BITS;
+  localparam int ROW_BEATS = ROWS / ROWS_PER_BEAT;
   localparam int GROUPS = COLUMNS / 4;
-  localparam int PROD_W = T_W + Z_W;
-  localparam int PART_W = PROD_W + 2;
+  localparam int PROD_MAX = T_MAX * (1 << (Z_W - 1));  // |T z| at z = -128
+  localparam int PROD_W = $clog2(PROD_MAX + 1) + 1;
+  localparam int PART_W = $clog2(4 * PROD_MAX + 1) + 1;
+  localparam int SUM_W = $clog2(COLUMNS * PROD_MAX + 1) + 1;
 
   typedef logic [COLUMNS-1:0][T_W-1:0] trow_t;
 
@@ -35,6 +38,10 @@ module tgl_llr_back
 
   if (COLUMNS > MAX_LEVELS || COLUMNS % 4 != 0) begin : g_columns_error
     $error("tgl_llr_back: %0d columns do not split into groups of four", COLUMNS);
+  end
+
+  if (AMP_W < SUM_W + 1) begin : g_amp_error
+    $error("tgl_llr_back: %0d amplitude bits cannot hold 2x - 1 of %0d bits", AMP_W, SUM_W);
   end
 
   // T CACHE
@@ -47,7 +54,7 @@ module tgl_llr_back
 
     always_ff @(posedge clk) begin
       for (int b = 1; b <= ROW_BEATS; b++) begin
-        if (ld_valid && ld_entry == 1'(e) && ld_beat == 3'(b)) begin
+        if (ld_valid && ld_entry == 1'(e) && ld_beat == LD_BEAT_W'(b)) begin
           for (int i = 0; i < ROWS_PER_BEAT; i++) begin
             t_row[ROWS_PER_BEAT*(b-1)+i] <= ld_data[ROW_BITS*i+:COLUMNS*T_W];
           end

@@ -2,8 +2,9 @@
 module tgl_llr_check
   import tgl_pkg::*;
 #(
-    parameter bit LR_EN   = 1'b1,
-    parameter bit ITER_EN = 1'b1
+    parameter bit LR_EN = 1'b1,
+    parameter bit ITER_EN = 1'b1,
+    parameter int LD_BEAT_W = LLR_LD_BEAT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,7 @@ module tgl_llr_check
     input re_sb_t cand_sb,
     input logic ld_valid,
     input logic ld_entry,
-    input logic [2:0] ld_beat,
+    input logic [LD_BEAT_W-1:0] ld_beat,
     input logic res_valid,
     input re_sb_t res_sb,
     input logic [PERM_W-1:0] res_perm,
@@ -151,7 +152,7 @@ module tgl_llr_check
         loaded[e] <= '0;
       end else if (run_start && cand_sb.entry == 1'(e)) begin
         loaded[e] <= '0;
-      end else if (ld_valid && ld_entry == 1'(e) && ld_beat < 3'(LD_BEATS)) begin
+      end else if (ld_valid && ld_entry == 1'(e) && ld_beat < LD_BEAT_W'(LD_BEATS)) begin
         loaded[e][ld_beat] <= 1'b1;
       end
     end
@@ -163,7 +164,8 @@ module tgl_llr_check
   else $error("tgl_llr: run starts on entry %0d before all its beats were loaded", cand_sb.entry);
 
   load_beat_range :
-  assert property (@(posedge clk) disable iff (checker_reset) ld_valid |-> ld_beat < 3'(LD_BEATS))
+  assert property (@(posedge clk) disable iff (checker_reset)
+    ld_valid |-> ld_beat < LD_BEAT_W'(LD_BEATS))
   else $error("tgl_llr: load beat %0d out of range", ld_beat);
 
   // RELEASE

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 
 from tgl_model import channel
-from tgl_model.constants import G_MOD, MAX_K, MAX_LAYERS, MAX_LEVELS, OMEGA
+from tgl_model.constants import G_MOD, MAX_K, MAX_LAYERS, MAX_LEVELS, OMEGA, T_MAX, Z_MAX
 from tgl_model.detector import prepare
 from tgl_model.fixed import rnd, sat
 from tgl_model.ingress import pack_perm
@@ -13,13 +13,13 @@ from tgl_model.iter import list_entries
 from tgl_model.kbest import kbest
 from tgl_model.llr import llr
 from tgl_model.pack import cand, complex_word, field, hex_word, pack_words
+from tgl_model.prep import matrix_words
 from tgl_model.rotation import rotate_real
 from tgl_model.vectors import draw_matrix
 
 RES_PER_RUN = 12
 RE_HEADER_W = 12
 CAND_W = 1 + 24 + MAX_LEVELS * 8
-T_MAX = 127
 STORE_W = MAX_K + MAX_K * 64 + MAX_K * 24 + 32
 
 
@@ -94,9 +94,15 @@ def centers_of(ctx, y_re, y_im, modulation, run):
 
 # TRANSFORMS
 
+TRANSFORM_STYLES = 5
+WIDE_STYLE = 4
+WIDE_GROUP = 1 << 23  # a group sum that needs all 25 bits
+WIDE_X = 1 << 25  # an x that needs all 27 bits
+
+
 def draw_transform(rng, layers, style):
-    """T of one run: the identity, a unimodular product of a few column operations and swaps, or full-range
-    entries with garbage outside the used dimensions."""
+    """T of one run: the identity, a unimodular product of a few column operations and swaps, full-range
+    entries with garbage outside the used dimensions, or wide rows."""
     n = 2 * layers
     t = np.eye(MAX_LEVELS, dtype=np.int64)
     if style == 0:
@@ -105,6 +111,8 @@ def draw_transform(rng, layers, style):
         t[:, :] = rng.integers(-T_MAX, T_MAX + 1, (MAX_LEVELS, MAX_LEVELS))
         t[rng.random((MAX_LEVELS, MAX_LEVELS)) < 0.1] = rng.choice([-T_MAX, T_MAX])
         return t
+    if style == WIDE_STYLE:
+        return wide_transform(rng, n)
     for _ in range(int(rng.integers(1, 4 * n + 1))):
         if n > 1 and rng.random() < 0.3:
             a, b = rng.choice(n, 2, replace=False)
@@ -119,23 +127,64 @@ def draw_transform(rng, layers, style):
     return t
 
 
-def transform_beats(t):
-    return [pack_words([pack_words(t[4 * b + i], 8) for i in range(4)], 128) for b in range(4)]
+def wide_transform(rng, n):
+    """Rows of entries near +-T_MAX. Most rows sum to 0 to 3 in magnitude over the used columns, with the
+    entries of one sign ahead of the others, so a list of equal z near +-Z_MAX gives group sums at the ends
+    of their range and an x small enough to stay clear of the saturation. The other rows keep one sign and
+    reach the largest |x|."""
+    t = np.zeros((MAX_LEVELS, MAX_LEVELS), dtype=np.int64)
+    half = n // 2
+    for row in range(MAX_LEVELS):
+        sign = 1 if rng.random() < 0.5 else -1
+        if rng.random() < 0.25:
+            t[row] = sign * (T_MAX - rng.integers(0, 4, MAX_LEVELS))
+            continue
+        magnitude = T_MAX - rng.integers(0, 4, half)
+        t[row, :half] = sign * magnitude
+        t[row, half:n] = -sign * magnitude[rng.permutation(half)]
+        t[row, 0] -= sign * int(rng.integers(0, 4))
+        t[row, n:] = rng.integers(-T_MAX, T_MAX + 1, MAX_LEVELS - n)
+    assert np.abs(t).max() <= T_MAX
+    return t
+
+
+def transform_reach(t, z, valid, layers):
+    """Largest |sum of a group of four products| and |x| over the valid candidates, and the levels whose x
+    stays unsaturated although a group of its row passes WIDE_GROUP."""
+    n = 2 * layers
+    products = np.zeros(z.shape[:2] + (n, MAX_LEVELS), dtype=np.int64)
+    products[..., :n] = t[None, None, :n, :n] * z[:, :, None, :n]
+    products = products[valid]
+    if products.size == 0:
+        return 0, 0, 0
+    groups = products.reshape(products.shape[:2] + (MAX_LEVELS // 4, 4)).sum(axis=-1)
+    x = products.sum(axis=-1)
+    exact = (np.abs(groups).max(axis=-1) > WIDE_GROUP) & (np.abs(2 * x - 1) <= 256)
+    return int(np.abs(groups).max()), int(np.abs(x).max()), int(exact.sum())
 
 
 # CANDIDATE LISTS
 
-def draw_lists(rng, ctx, centers, modulation, k):
-    """Candidate lists (12, 8) from the model's search, some replaced by drawn lists."""
+def draw_lists(rng, ctx, centers, modulation, k, wide):
+    """Candidate lists (12, 8) from the model's search, some replaced by drawn lists. With a wide transform
+    most lists hold z at the bound ends, equal over a candidate's levels or drawn per level."""
     valid, metric, z = kbest(centers, ctx["nr"], ctx["r2"], ctx["zmin"], ctx["zmax"], ctx["layers"], k)
     pad = MAX_K - valid.shape[1]
     valid = np.concatenate([valid, np.zeros((RES_PER_RUN, pad), dtype=bool)], axis=1)
     metric = np.concatenate([metric, np.zeros((RES_PER_RUN, pad), dtype=np.int64)], axis=1)
     z = np.concatenate([z, np.zeros((RES_PER_RUN, pad, MAX_LEVELS), dtype=np.int64)], axis=1)
     low, high = OMEGA[modulation]
+    ends = np.array([-Z_MAX - 1, -Z_MAX, Z_MAX, low, high])
     for re in range(RES_PER_RUN):
         style = rng.integers(0, 8)
-        if style == 0:
+        if wide and style < 6:
+            if style < 4:
+                z[re] = rng.choice(ends, (MAX_K, 1))
+            else:
+                z[re] = rng.choice(ends, (MAX_K, MAX_LEVELS))
+            metric[re] = rng.integers(0, 1 << 24, MAX_K)
+            valid[re] = rng.random(MAX_K) < 0.9
+        elif style == 0:
             z[re] = rng.integers(-128, 128, (MAX_K, MAX_LEVELS))
             metric[re] = rng.integers(0, 1 << 24, MAX_K)
             valid[re] = rng.random(MAX_K) < 0.7
@@ -181,22 +230,29 @@ def pack_store(stored, bits, delta, scale):
 def write_vectors(rng, runs, out):
     names = ("rot_load", "llr_load", "re", "centers", "cand", "llr", "llr_lr", "store_lr")
     files = {name: [] for name in names}
+    widest_group, widest_x, exact_levels = 0, 0, 0
     for run in range(runs):
         modulation = int(rng.integers(0, 4))
         ctx = draw_context(rng, run, modulation)
         k = int(rng.integers(1, MAX_K + 1))
         error = int(rng.random() < 0.15)
         layers, ports = ctx["layers"], ctx["ports"]
-        t = ctx["t"] if run % 4 == 1 else draw_transform(rng, layers, (run // 2) % 4)
+        style = (run // 2) % TRANSFORM_STYLES
+        wide = run % 4 != 1 and style == WIDE_STYLE
+        t = ctx["t"] if run % 4 == 1 else draw_transform(rng, layers, style)
 
         files["rot_load"] += [hex_word(beat, 512) for beat in rotation_beats(ctx)]
         base_word = (((pack_perm(ctx["perm"]) << 16 | ctx["sigma2"]) << 24 | ctx["inv_s2"]) << 1) | error
-        files["llr_load"] += [hex_word(beat, 512) for beat in [base_word] + transform_beats(t)]
+        files["llr_load"] += [hex_word(beat, 512) for beat in [base_word] + matrix_words(t)]
 
         y_re, y_im = draw_samples(rng, ctx, modulation, run)
         centers = centers_of(ctx, y_re, y_im, modulation, run)
-        valid, metric, z = draw_lists(rng, ctx, centers, modulation, k)
+        valid, metric, z = draw_lists(rng, ctx, centers, modulation, k, wide)
         erased = rng.random(RES_PER_RUN) < 0.08
+        group, x, exact = transform_reach(t, z, valid, layers)
+        widest_group = max(widest_group, group)
+        widest_x = max(widest_x, x)
+        exact_levels += exact
 
         # The unit without reduction sees T = I, and the unit with it the run's T.
         plain = llr(valid, metric, z, layers, modulation, ctx["sigma2"], ctx["inv_s2"], erased)
@@ -222,6 +278,10 @@ def write_vectors(rng, runs, out):
             files["llr_lr"].append(pack_llr(reduced[re]))
             files["store_lr"].append(pack_store(store_valid[re], store_bits[re], store_delta[re],
                                                 fields["scale"][re]))
+
+    # The wide transforms must reach the top bits of the group and level sums of the back-transform.
+    reach = "groups reach {}, x reaches {}, {} exact levels".format(widest_group, widest_x, exact_levels)
+    assert widest_group > WIDE_GROUP and widest_x > WIDE_X and exact_levels > 0, reach
 
     for name, lines in files.items():
         with open(os.path.join(out, name + ".hex"), "w") as handle:

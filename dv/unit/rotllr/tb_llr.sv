@@ -79,13 +79,13 @@ module tb_llr
   // T comes only in reduction builds, and its rows may arrive in any order after beat 0.
   task automatic load_context(input int run, input logic entry);
     int order[$];
-    order = {1, 2, 3, 4};
+    for (int beat = 1; beat < LOAD_BEATS; beat++) order.push_back(beat);
     order.shuffle();
     order.push_front(0);
     for (int i = 0; i < (LR_EN ? LOAD_BEATS : 1); i++) begin
       ld_bus.valid <= 1'b1;
       ld_bus.entry <= entry;
-      ld_bus.beat  <= 3'(order[i]);
+      ld_bus.beat  <= LLR_LD_BEAT_W'(order[i]);
       ld_bus.data  <= load_mem[run*LOAD_BEATS+order[i]];
       @(posedge clk);
     end
