@@ -17,22 +17,22 @@ WIDE_LAYERS = (2, 3, 4, 5, 6, 7, 8)
 WIDE_PORTS = (8, 16)
 WIDE_MODULATIONS = (0, 1, 2, 3)
 WIDE_SIGMA2_CODES = (0, 1, 2, 4, 8, 16, 32, 64, 164, 518)
+UNIMODULAR_STEPS = 24
 
-# The limit behind an OVERFLOW without CAP. In the loop with no clean-up left: mu, a word of R in a size
-# reduction, a rotated word of R or a new diagonal in a swap, T and Tinv. Then a group of the clean-up that
-# ended the loop or of the final size reduction: mu, T, Tinv, a row above the group (20 bits) or its own
-# row (16 bits). Last, a saturated d.
+# The limit behind an OVERFLOW. In the loop with no clean-up left: mu, a word of R in a size reduction, a
+# rotated word of R or a new diagonal in a swap, T or Tinv. Then a group of the clean-up that ended the loop or
+# of the final size reduction: mu, T, Tinv, a row above the group (20 bits) or its own row (16 bits). Last, a
+# saturated d, which stops nothing.
 GROUP_LIMITS = ("mu", "t", "tinv", "r", "row")
 LIMITS = (("loop_mu", "loop_r", "swap_r", "swap_diagonal", "loop_t", "loop_tinv")
           + tuple("cleanup_" + limit for limit in GROUP_LIMITS) + tuple("final_" + limit for limit in GROUP_LIMITS)
           + ("d",))
 
-# The limits of the formats that the numerics note lists, each with the causes that reach it. A break at any
-# other cause, or at none, is a defect.
+# The limits of the formats that the numerics note lists, each with the causes that reach it. They name the
+# cause of a break and excuse nothing.
 NOTE_LIMITS = {
-    "multiplier_or_t": ("cleanup_mu", "cleanup_t", "cleanup_tinv", "final_mu", "final_t", "final_tinv"),
-    "20_bits": ("cleanup_r", "final_r"),
-    "cleanups": ("loop_mu", "loop_r", "swap_r", "swap_diagonal", "loop_t", "loop_tinv"),
+    "r_words": ("loop_r", "swap_r", "swap_diagonal", "cleanup_r", "final_r"),
+    "transform": ("loop_mu", "loop_t", "loop_tinv", "cleanup_mu", "cleanup_t", "cleanup_tinv"),
 }
 LIFTED_W = 64  # words of a rerun with the limits lifted
 
@@ -100,24 +100,62 @@ def equal(rng, start, size):
     return channels, sigma2, layers, ports, [int(v) for v in rng.integers(0, 4, size)]
 
 
-POPULATIONS = {"8x8": eight_by_eight, "wide": wide, "uniform": uniform, "fullscale": fullscale, "equal": equal}
+def equal_zero(rng, start, size):
+    channels, _, layers, ports, modulations = equal(rng, start, size)
+    return channels, [0] * size, layers, ports, modulations
+
+
+def correlated(rng, start, size):
+    layers, ports = shapes(rng, size)
+    channels = []
+    for count, rows in zip(layers, ports):
+        first = rng.uniform(0.2, 0.85) * (rng.standard_normal(rows) + 1j * rng.standard_normal(rows))
+        h = np.empty((rows, count), dtype=complex)
+        h[:, 0] = first
+        for layer in range(1, count):
+            spread = rng.uniform(0.02, 0.22)
+            own = spread * (rng.standard_normal(rows) + 1j * rng.standard_normal(rows))
+            h[:, layer] = rng.choice((-1.0, 1.0)) * first + own
+        channels.append(channel.pad_channel(*channel.quantize(h)))
+    sigma2 = [int(v) for v in rng.integers(1, 601, size)]
+    return channels, sigma2, layers, ports, [int(v) for v in rng.integers(0, 4, size)]
+
+
+def unimodular(rng, start, size):
+    """Integer channels of up to 100 codes an entry, each times a unimodular matrix of 24 random column steps
+    with multipliers of -3 to 3, drawn again until the product fits the 16-bit codes."""
+    layers, ports = shapes(rng, size, fewest_layers=3)
+    channels = []
+    for count, rows in zip(layers, ports):
+        while True:
+            h = rng.integers(-100, 101, (rows, count)) + 1j * rng.integers(-100, 101, (rows, count))
+            u = np.eye(count, dtype=np.int64)
+            for _ in range(UNIMODULAR_STEPS):
+                target, source = rng.choice(count, 2, replace=False)
+                u[:, target] += int(rng.integers(-3, 4)) * u[:, source]
+            product = h @ u
+            if max(np.abs(product.real).max(), np.abs(product.imag).max()) <= 32767:
+                break
+        channels.append(channel.pad_channel(product.real.astype(np.int64), product.imag.astype(np.int64)))
+    return channels, [1] * size, layers, ports, [int(v) for v in rng.integers(0, 4, size)]
+
+
+POPULATIONS = {"8x8": eight_by_eight, "wide": wide, "uniform": uniform, "fullscale": fullscale, "equal": equal,
+               "equal_zero": equal_zero, "correlated": correlated, "unimodular": unimodular}
 
 
 # CONDITIONS
 
-def singular(reduced, sigma2):
-    return (reduced["degenerate"] or reduced["overflow"]) and sigma2 == 0
-
-
-def size_breaks(reduced, n, sigma2):
-    if singular(reduced, sigma2) or (reduced["cap_reached"] and (reduced["skipped"] or reduced["cleanup_skipped"])):
+def size_breaks(reduced, n, singular_basis):
+    dropped = reduced["skipped"] or reduced["cleanup_skipped"]
+    if lll.singular_excuse(singular_basis, reduced) or (reduced["cap_reached"] and dropped):
         return False
     r = reduced["r"]
     return any(abs(int(r[j][k])) > r[j][j] / 2 + r[j][j] / 64 + 2 for j in range(n) for k in range(j + 1, n))
 
 
-def lovasz_breaks(reduced, n, sigma2):
-    if reduced["cap_reached"] or singular(reduced, sigma2):
+def lovasz_breaks(reduced, n, singular_basis):
+    if reduced["cap_reached"] or lll.singular_excuse(singular_basis, reduced):
         return False
     r = [[int(v) for v in row] for row in reduced["r"]]
     return any(64 * 3 * r[k - 1][k - 1] ** 2 > 64 * 4 * (r[k - 1][k] ** 2 + r[k][k] ** 2) + r[k - 1][k - 1] ** 2
@@ -273,7 +311,7 @@ class Lifted:
             setattr(lll, name, value)
 
 
-def lift(widest, figures, real, layers, modulation, cap, n, sigma2):
+def lift(widest, figures, real, layers, modulation, cap, n, singular_basis):
     """Rerun of a context with the limits lifted, adding its widest words to figures."""
     widest.start(figures)
     widest.every_step = True
@@ -284,7 +322,7 @@ def lift(widest, figures, real, layers, modulation, cap, n, sigma2):
         raise RuntimeError("the reduction overflows with the limits lifted")
     figures["contexts"] += 1
     figures["cap"] += reduced["cap_reached"]
-    figures["breaks"] += size_breaks(reduced, n, sigma2) or lovasz_breaks(reduced, n, sigma2)
+    figures["breaks"] += size_breaks(reduced, n, singular_basis) or lovasz_breaks(reduced, n, singular_basis)
 
 
 def empty_lifted():
@@ -293,22 +331,23 @@ def empty_lifted():
 
 
 def empty_figures():
-    figures = {"channels": 0, "overflow_without_cap": 0, "breaks_without_cap": 0, "breaks_not_excused": 0,
-               "size_breaks": 0, "lovasz_breaks": 0, "cap": 0, "degenerate": 0, "marked_in_error": 0,
-               "contexts_with_cleanup": 0, "cleanups": 0, "cleanup_group_not_made": 0, "cleanups_used_up": 0,
-               "d_saturated": 0, "skipped_groups": 0, "t_max": 0, "tinv_max": 0, "mu_max": 0, "loop_r_max": 0,
-               "cleanup_r_max": 0, "final_r_max": 0}
+    figures = {"channels": 0, "singular": 0, "singular_excused": 0, "overflow": 0, "overflow_without_cap": 0,
+               "breaks_not_excused": 0, "size_breaks": 0, "lovasz_breaks": 0, "cap": 0, "degenerate": 0,
+               "marked_in_error": 0, "contexts_with_cleanup": 0, "cleanups": 0, "cleanup_group_not_made": 0,
+               "cleanups_used_up": 0, "d_saturated": 0, "skipped_groups": 0, "t_max": 0, "tinv_max": 0,
+               "mu_max": 0, "loop_r_max": 0, "cleanup_r_max": 0, "final_r_max": 0}
     figures.update({"overflow_by_" + limit: 0 for limit in LIMITS})
     figures.update({"breaks_at_" + limit: 0 for limit in NOTE_LIMITS})
-    figures.update({"breaks_at_no_listed_limit": 0, "breaks_not_marked_in_error": 0})
+    figures.update({"breaks_at_other_limit": 0, "breaks_at_no_overflow": 0, "breaks_not_marked_in_error": 0})
     return figures
 
 
 def survey(count, seed, caps, population="8x8", report=None):
     """Figures per cap over count channels of the population, every channel reduced at every cap, and the
     figures of the reruns with the limits lifted of those that end with OVERFLOW without CAP and without a
-    saturated d. report, when given, is called with (cap, ctx, modulation, reduced, cause) of every run that
-    breaks a condition without CAP, with cause the limit behind its OVERFLOW or None."""
+    saturated d. report, when given, is called with (cap, index, ctx, modulation, reduced, cause) of every run
+    that breaks a condition without an excuse, with index the channel's place in the population and cause the
+    limit behind its OVERFLOW or None."""
     rng = np.random.default_rng(seed)
     draw = POPULATIONS[population]
     figures = {cap: empty_figures() for cap in caps}
@@ -318,18 +357,20 @@ def survey(count, seed, caps, population="8x8", report=None):
             size = min(BATCH, count - start)
             channels, sigma2, layers, ports, modulations = draw(rng, start, size)
             contexts = prepare_batch(channels, sigma2, layers, ports)
-            for ctx, modulation in zip(contexts, modulations):
+            for offset, (ctx, modulation) in enumerate(zip(contexts, modulations)):
                 n = 2 * ctx["layers"]
                 real = prep.real_form(ctx)
+                singular_basis = lll.singular(real["r"], n)
                 for cap in caps:
                     widest.start(figures[cap])
                     reduced = lll.reduce(real, ctx["layers"], modulation, cap)
-                    if record(figures[cap], reduced, n, ctx["sigma2"], widest.refused) and report is not None:
+                    broken = record(figures[cap], reduced, n, singular_basis, widest.refused)
+                    if broken and report is not None:
                         overflow = reduced["overflow"]
-                        report(cap, ctx, modulation, reduced, overflow_cause(reduced, widest.refused) if overflow
-                               else None)
+                        report(cap, start + offset, ctx, modulation, reduced,
+                               overflow_cause(reduced, widest.refused) if overflow else None)
                     if reduced["overflow"] and not reduced["cap_reached"] and not reduced["d_saturated"]:
-                        lift(widest, lifted[cap], real, ctx["layers"], modulation, cap, n, ctx["sigma2"])
+                        lift(widest, lifted[cap], real, ctx["layers"], modulation, cap, n, singular_basis)
     for cap in caps:
         figures[cap].update({"lifted_" + name: value for name, value in lifted[cap].items()})
     return figures
@@ -353,16 +394,18 @@ def note_limit(cause):
     return next((name for name, causes in NOTE_LIMITS.items() if cause in causes), None)
 
 
-def record(figures, reduced, n, sigma2, refused):
-    """Adds a run to figures. Returns whether it breaks a condition without CAP."""
-    size_bad = size_breaks(reduced, n, sigma2)
-    lovasz_bad = lovasz_breaks(reduced, n, sigma2)
+def record(figures, reduced, n, singular_basis, refused):
+    """Adds a run to figures. Returns whether it breaks a condition without an excuse."""
+    size_bad = size_breaks(reduced, n, singular_basis)
+    lovasz_bad = lovasz_breaks(reduced, n, singular_basis)
     overflow = reduced["overflow"] and not reduced["cap_reached"]
-    broken = (size_bad or lovasz_bad) and not reduced["cap_reached"]
+    broken = size_bad or lovasz_bad
     figures["channels"] += 1
+    figures["singular"] += singular_basis
+    figures["singular_excused"] += lll.singular_excuse(singular_basis, reduced)
+    figures["overflow"] += reduced["overflow"]
     figures["overflow_without_cap"] += overflow
-    figures["breaks_without_cap"] += broken
-    figures["breaks_not_excused"] += size_bad or lovasz_bad
+    figures["breaks_not_excused"] += broken
     figures["size_breaks"] += size_bad
     figures["lovasz_breaks"] += lovasz_bad
     figures["cap"] += reduced["cap_reached"]
@@ -376,12 +419,15 @@ def record(figures, reduced, n, sigma2, refused):
     figures["skipped_groups"] += len(reduced["skipped"])
     figures["t_max"] = max(figures["t_max"], int(np.abs(reduced["t"]).max()))
     figures["tinv_max"] = max(figures["tinv_max"], int(np.abs(reduced["tinv"]).max()))
-    cause = overflow_cause(reduced, refused) if overflow else None
-    if overflow:
+    cause = overflow_cause(reduced, refused) if reduced["overflow"] else None
+    if cause:
         figures["overflow_by_" + cause] += 1
     if broken:
-        limit = note_limit(cause) if cause else None
-        figures["breaks_at_" + limit if limit else "breaks_at_no_listed_limit"] += 1
+        if cause is None:
+            figures["breaks_at_no_overflow"] += 1
+        else:
+            limit = note_limit(cause)
+            figures["breaks_at_" + limit if limit else "breaks_at_other_limit"] += 1
         figures["breaks_not_marked_in_error"] += not lll.marks_error(reduced)
     return broken
 
@@ -399,18 +445,29 @@ def title(args):
     if args.population in entries:
         return ("{} channels with {}, 1 to 8 layers, ports from the layers to 16, sigma^2 codes 1 to 65535, "
                 "caps {}, seed {}").format(args.channels, entries[args.population], caps, args.seed)
+    if args.population == "correlated":
+        return ("{} correlated channels, 1 to 8 layers, ports from the layers to 16, layer 0 Rayleigh with a "
+                "deviation of 0.2 to 0.85, the others +-layer 0 plus 0.02 to 0.22, sigma^2 codes 1 to 600, caps {}, "
+                "seed {}").format(args.channels, caps, args.seed)
+    if args.population == "unimodular":
+        return ("{} integer channels of up to 100 codes times a unimodular matrix of {} column steps, 3 to 8 "
+                "layers, ports from the layers to 16, sigma^2 code 1, caps {}, seed {}").format(
+                    args.channels, UNIMODULAR_STEPS, caps, args.seed)
+    codes = "0" if args.population == "equal_zero" else "1 to 16"
     return ("{} Rayleigh channels with two equal columns, 2 to 8 layers, ports from the layers to 16, sigma^2 "
-            "codes 1 to 16, caps {}, seed {}").format(args.channels, caps, args.seed)
+            "codes {}, caps {}, seed {}").format(args.channels, codes, caps, args.seed)
 
 
-def print_break(cap, ctx, modulation, reduced, cause):
-    layers, ports = ctx["layers"], ctx["ports"]
-    codes = [[(int(ctx["h_re"][p][l]), int(ctx["h_im"][p][l])) for l in range(layers)] for p in range(ports)]
-    print("BREAK cap {} layers {} ports {} sigma2 {} modulation {} swaps {} end {} cleanups {} skipped {} "
-          "d_saturated {} cause {} marked {} H {}".format(cap, layers, ports, ctx["sigma2"], modulation,
-                                                          reduced["swaps"], reduced["end"], reduced["cleanups"],
-                                                          reduced["skipped"], reduced["d_saturated"], cause,
-                                                          int(lll.marks_error(reduced)), codes))
+def break_printer(seed):
+    def print_break(cap, index, ctx, modulation, reduced, cause):
+        layers, ports = ctx["layers"], ctx["ports"]
+        codes = [[(int(ctx["h_re"][p][l]), int(ctx["h_im"][p][l])) for l in range(layers)] for p in range(ports)]
+        print("BREAK seed {} index {} cap {} layers {} ports {} sigma2 {} modulation {} swaps {} end {} cleanups {} "
+              "skipped {} d_saturated {} cause {} marked {} H {}".format(
+                  seed, index, cap, layers, ports, ctx["sigma2"], modulation, reduced["swaps"], reduced["end"],
+                  reduced["cleanups"], reduced["skipped"], reduced["d_saturated"], cause,
+                  int(lll.marks_error(reduced)), codes))
+    return print_break
 
 
 def main(argv=None):
@@ -420,10 +477,11 @@ def main(argv=None):
     parser.add_argument("--cap", type=int, nargs="+", default=[16])
     parser.add_argument("--population", choices=sorted(POPULATIONS), default="8x8")
     parser.add_argument("--breaks", action="store_true", help="print the inputs of every run that breaks a "
-                        "condition without CAP")
+                        "condition without an excuse")
     args = parser.parse_args(argv)
     print(title(args))
-    figures = survey(args.channels, args.seed, args.cap, args.population, print_break if args.breaks else None)
+    figures = survey(args.channels, args.seed, args.cap, args.population,
+                     break_printer(args.seed) if args.breaks else None)
     if len(args.cap) > 1:
         print("{:34s} {}".format("cap", " ".join("{:<12}".format(cap) for cap in args.cap)).rstrip())
     for name in figures[args.cap[0]]:

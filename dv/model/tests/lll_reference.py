@@ -5,6 +5,7 @@ from tgl_model.fixed import recip
 
 LOOP_LOW, LOOP_HIGH = -131072, 131071
 FINAL_LOW, FINAL_HIGH = -524288, 524287
+T_LIMIT = 32767
 
 
 def inverse_sqrt(v):
@@ -49,7 +50,7 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
             if value:
                 mu[k] = value
         for k in mu:
-            if mu[k] > 127 or mu[k] < -127:
+            if mu[k] > T_LIMIT or mu[k] < -T_LIMIT:
                 return False
         r_new, t_new = {}, {}
         for k in mu:
@@ -63,7 +64,7 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
                 r_new[(i, k)] = value
             for i in range(16):
                 value = t[i][k] - mu[k] * t[i][j]
-                if abs(value) > 127:
+                if abs(value) > T_LIMIT:
                     return False
                 t_new[(i, k)] = value
         if final:
@@ -75,7 +76,7 @@ def lll(r_in, q_in, d_in, layers, modulation, cap):
             value = ti[j][m]
             for k in mu:
                 value += mu[k] * ti[k][m]
-            if abs(value) > 127:
+            if abs(value) > T_LIMIT:
                 return False
             row.append(value)
         for (i, k), value in r_new.items():

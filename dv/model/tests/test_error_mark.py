@@ -60,10 +60,10 @@ def test_skipped_group_whose_row_fits():
     assert reduced["overflow"] and reduced["skipped"] == [2]
     assert reduced["r"][2][3] == 20000
 
-    # mu of 410 stops both groups, and the rows keep the loop's entries.
-    reduced = reduce_both(real_upper_form([[10, 0, 4096, 0], [0, 10, 0, 4096], [0, 0, 2000, 0],
-                                           [0, 0, 0, 2000]]), 2, 16)
-    assert reduced["skipped"] == [1, 0]
+    # The loop leaves T[0][1] = -32767, so group 1 would take T[0][3] to 65534. Row 1 keeps the loop's 2000.
+    reduced = reduce_both(real_upper_form([[1, 32767, 0, 0], [0, 1000, 0, 2000], [0, 0, 1000, 0],
+                                           [0, 0, 0, 1000]]), 2, 16)
+    assert reduced["skipped"] == [1] and reduced["r"][1][3] == 2000
 
 
 def test_row_brought_back_by_a_lower_group_skips_nothing():
@@ -79,11 +79,24 @@ def test_build_without_reduction_skips_nothing():
 
 # POPULATIONS
 
+def overflow_runs():
+    """Contexts of overflow_channel at sigma^2 = 0, which drop final groups where the random populations
+    no longer do."""
+    rng = np.random.default_rng(19)
+    shapes = [(3, 3), (3, 8), (4, 8), (6, 12), (8, 16)] * 2
+    contexts = prepare_batch([channel.pad_channel(*channel.quantize(channel.overflow_channel(rng, ports, layers)))
+                              for layers, ports in shapes], [0] * len(shapes), [layers for layers, _ in shapes],
+                             [ports for _, ports in shapes])
+    return [(ctx, prep.real_form(ctx), 2, 16) for ctx in contexts]
+
+
 @pytest.mark.parametrize("name", ["short", pytest.param("full", marks=pytest.mark.long)])
 def test_skipped_groups_agree_with_element_loop(name):
     """Every run that skips a group skips the same groups in the element loop, and leaves OVERFLOW."""
     skipped = 0
-    for ctx, real, modulation, cap, reduced, _ in build(name):
+    runs = [(ctx, real, modulation, cap) for ctx, real, modulation, cap, _, _ in build(name)] + overflow_runs()
+    for ctx, real, modulation, cap in runs:
+        reduced = lll.reduce(real, ctx["layers"], modulation, cap)
         if not reduced["skipped"]:
             continue
         skipped += 1
@@ -91,8 +104,7 @@ def test_skipped_groups_agree_with_element_loop(name):
         expected = reference_lll(real["r"], real["q"], real["d"], ctx["layers"], modulation, cap)
         assert reduced["skipped"] == expected["skipped"], (ctx["layers"], cap, reduced["skipped"])
         assert reduced["cleanup_skipped"] == expected["cleanup_skipped"]
-    if name == "full":
-        assert skipped > 0, skipped
+    assert skipped >= 5, skipped
 
 
 # TOP-LEVEL CASE
@@ -102,9 +114,23 @@ def read(path):
         return [line.split() for line in handle if line.strip()]
 
 
+def codes_of(h):
+    re, im = channel.quantize(h)
+    return [[[int(a) / 2048.0, int(b) / 2048.0] for a, b in zip(row_re, row_im)] for row_re, row_im in zip(re, im)]
+
+
 def case_jobs():
+    """The wide-row case with the matrices of its first job replaced, at sigma^2 = 0 and a cap of 16, by a
+    channel of overflow_channel, a Rayleigh channel and another of overflow_channel."""
     with open(CASE) as handle:
-        return json.load(handle)
+        case = json.load(handle)
+    first = case["jobs"][0]
+    rng = np.random.default_rng(31)
+    shape = (first["ports"], first["layers"])
+    matrices = [channel.overflow_channel(rng, *shape), channel.rayleigh(rng, *shape),
+                channel.overflow_channel(rng, *shape)]
+    case["jobs"][0] = dict(first, sigma2=0.0, swap_cap=16, matrices=[codes_of(h) for h in matrices])
+    return case
 
 
 def contexts_of(job):
@@ -114,21 +140,20 @@ def contexts_of(job):
     return [lll.reduce(prep.real_form(ctx), job["layers"], 1, job["swap_cap"]) for ctx in contexts]
 
 
-def test_wide_row_case_holds_each_kind():
-    """PRB 0 and PRB 1 end the loop on a clean-up with a group not made, PRB 0 also drops final groups, and
-    PRB 2 has no flag."""
+def test_marked_case_holds_each_kind():
+    """PRB 0 and PRB 2 drop final groups and are marked, and PRB 1 has no flag."""
     runs = contexts_of(case_jobs()["jobs"][0])
-    assert [run["end"] for run in runs] == ["cleanup", "cleanup", "done"]
-    assert [bool(run["skipped"]) for run in runs] == [True, False, False]
-    assert [lll.marks_error(run) for run in runs] == [True, True, False]
+    assert [run["end"] for run in runs] == ["done", "done", "done"]
+    assert [bool(run["skipped"]) for run in runs] == [True, False, True]
+    assert [lll.marks_error(run) for run in runs] == [True, False, True]
     outside = [any(not -32768 <= int(value) <= 32767 for row in run["r"] for value in row) for run in runs]
     assert not any(outside)  # R leaves as its low 16 bits
-    assert not any(runs[2][flag] for flag in ("overflow", "cap_reached", "degenerate"))
+    assert not any(runs[1][flag] for flag in ("overflow", "cap_reached", "degenerate"))
     assert not any(run["cap_reached"] or run["degenerate"] for run in runs)
 
 
 @pytest.mark.parametrize("lr", [True, False])
-def test_wide_row_case_flags_only_its_contexts(tmp_path, lr):
+def test_marked_case_flags_only_its_contexts(tmp_path, lr):
     case = case_jobs()
     run_case(case, tmp_path, lr, False)
     m_llr = read(tmp_path / "m_llr.txt")
@@ -137,7 +162,7 @@ def test_wide_row_case_flags_only_its_contexts(tmp_path, lr):
     res = per_symbol * first["symbols"]
     flags = [line[5] == "101" for line in m_llr[:res]]
     assert all(line[5] in ("001", "101") for line in m_llr[:res])
-    marked = [lr and (index % per_symbol < 24 or index == res - 1) for index in range(res)]
+    marked = [lr and ((index % per_symbol) // 12 != 1 or index == res - 1) for index in range(res)]
     assert flags == marked
     assert {line[5] for line in m_llr[res:]} == {"002"}
     error = "R 010 {:08x} ffffffff".format(LLL_OVERFLOW if lr else 0)
@@ -154,7 +179,7 @@ def test_store_of_marked_context_marks_its_entries(tmp_path):
     per_symbol = 12 * first["prb_count"]
     res = per_symbol * first["symbols"]
     # A rescore job takes its marks from the window, and they do not flag its last beat.
-    marked = [index % per_symbol < 24 for index in range(res)]
+    marked = [(index % per_symbol) // 12 != 1 for index in range(res)]
     stored = [line[5] == "107" for line in m_llr[:res]]
     rescored = [line[5] == "108" for line in m_llr[res:]]
     assert stored == marked[:-1] + [True] and rescored == marked

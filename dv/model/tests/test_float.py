@@ -103,7 +103,8 @@ def test_double_precision_degenerate_needs_both_entries_zero():
     reduced = lll_float(np.array([[1.0, 0.0], [0.0, 0.0]]), np.eye(2), np.zeros(2), 0, 16)
     assert reduced["degenerate"] and reduced["swaps"] == 0
 
-    # A pair far below 2^-10 is swapped, and the multiplier of the next size reduction is then far above 127.
-    tiny = 2.0 ** -12
+    # A pair far below 2^-10 is swapped, and the multiplier of the next size reduction is then 2^16, far above
+    # MU_MAX.
+    tiny = 2.0 ** -17
     reduced = lll_float(np.array([[1.0, tiny], [0.0, tiny]]), np.eye(2), np.zeros(2), 0, 16)
     assert not reduced["degenerate"] and reduced["swaps"] == 1 and reduced["overflow"]

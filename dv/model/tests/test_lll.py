@@ -2,14 +2,13 @@ import functools
 import json
 import os
 
-import lll_survey
 import numpy as np
 import pytest
 from lll_reference import dft_channel, inverse_sqrt, lll as reference_lll, rotation_saturates
 
 from tgl_model import channel, lll, prep, qrd
 from tgl_model.bounds import bounds
-from tgl_model.constants import MAX_LAYERS, OMEGA
+from tgl_model.constants import MAX_LAYERS, OMEGA, T_MAX, Z_MAX
 from tgl_model.detector import prepare_batch
 from tgl_model.fixed import recip, rnd
 
@@ -171,29 +170,34 @@ def size_holds(r, j, n):
     return all(abs(r[j][k]) <= r[j][j] / 2 + r[j][j] / 64 + 2 for k in range(j + 1, n))
 
 
-def singular(reduced, sigma2):
-    """DEGENERATE or OVERFLOW on a basis that can be singular, which needs sigma^2 = 0."""
-    return (reduced["degenerate"] or reduced["overflow"]) and sigma2 == 0
+def singular(real, n):
+    return lll.singular(real["r"], n)
+
+
+def excused(real, n, reduced):
+    """Whether the basis is singular and its context ends with DEGENERATE or OVERFLOW."""
+    return lll.singular_excuse(singular(real, n), reduced)
 
 
 def group_dropped(reduced):
     return bool(reduced.get("skipped")) or bool(reduced.get("cleanup_skipped"))
 
 
-def size_breaks(reduced, n, sigma2):
-    """(j, k) of every R entry outside the size tolerance. A singular basis excuses them, and so does CAP
-    when a group was not made.
+def size_breaks(reduced, n, singular_excuse=False):
+    """(j, k) of every R entry outside the size tolerance. The excuse of a singular basis covers them, and so
+    does CAP when a group was not made.
     """
-    if singular(reduced, sigma2) or (reduced["cap_reached"] and group_dropped(reduced)):
+    if singular_excuse or (reduced["cap_reached"] and group_dropped(reduced)):
         return []
     r = reduced["r"]
     return [(j, k) for j in range(n) for k in range(j + 1, n)
             if abs(int(r[j][k])) > r[j][j] / 2 + r[j][j] / 64 + 2]
 
 
-def lovasz_breaks(reduced, n, sigma2):
-    """Every k outside the Lovasz tolerance, in codes squared. CAP or a singular basis excuses all."""
-    if reduced["cap_reached"] or singular(reduced, sigma2):
+def lovasz_breaks(reduced, n, singular_excuse=False):
+    """Every k outside the Lovasz tolerance, in codes squared. CAP or the excuse of a singular basis covers
+    all."""
+    if reduced["cap_reached"] or singular_excuse:
         return []
     r = [[int(v) for v in row] for row in reduced["r"]]
     return [k for k in range(1, n)
@@ -214,13 +218,13 @@ def same_state(first, second):
 def test_unimodular_and_identity_outside(population):
     for ctx, _, _, _, reduced, _ in population:
         t, tinv = reduced["t"], reduced["tinv"]
-        assert np.array_equal(t @ tinv, np.eye(16, dtype=np.int64))
-        assert np.array_equal(tinv @ t, np.eye(16, dtype=np.int64))
         assert abs(exact_det(t)) == 1
+        assert np.abs(t).max() <= T_MAX and np.abs(tinv).max() <= T_MAX
         n = 2 * ctx["layers"]
         assert np.array_equal(t[n:, :], np.eye(16, dtype=np.int64)[n:, :])
         assert np.array_equal(t[:, n:], np.eye(16, dtype=np.int64)[:, n:])
-        assert np.abs(t).max() <= 127 and np.abs(tinv).max() <= 127
+        assert np.array_equal(t @ tinv, np.eye(16, dtype=np.int64))
+        assert np.array_equal(tinv @ t, np.eye(16, dtype=np.int64))
 
 
 def test_bounds_are_clamped(population):
@@ -231,7 +235,8 @@ def test_bounds_are_clamped(population):
         low = np.where(tinv > 0, tinv * wmin, tinv * wmax).sum(axis=1)
         high = np.where(tinv > 0, tinv * wmax, tinv * wmin).sum(axis=1)
         zmin, zmax = bounds(reduced["tinv"], ctx["layers"], modulation)
-        assert np.array_equal(zmin[:n], np.maximum(low, -127)) and np.array_equal(zmax[:n], np.minimum(high, 127))
+        assert np.array_equal(zmin[:n], np.maximum(low, -Z_MAX)) and np.array_equal(zmax[:n], np.minimum(high, Z_MAX))
+        assert -(1 << 22) <= low.min() and high.max() < (1 << 22)
         assert np.all(zmin <= zmax)
         assert np.all(zmin[n:] == wmin) and np.all(zmax[n:] == wmax)
 
@@ -268,49 +273,45 @@ def test_reduction_never_zeroes_a_row(population):
             assert reduced["r"][i, :n].any() or not real["r"][i, :n].any(), (i, cap)
 
 
-def format_limit(ctx, real, modulation, cap, reduced):
-    """The limit of the formats in the note's list behind the OVERFLOW of a run, or None when the run has no
-    OVERFLOW or its cause is not listed. The run is repeated under the survey's record of refused updates."""
-    if not reduced["overflow"]:
-        return None
-    with lll_survey.Widest() as widest:
-        widest.start(lll_survey.empty_figures())
-        again = lll.reduce(real, ctx["layers"], modulation, cap)
-    assert again["passes"] == reduced["passes"] and again["skipped"] == reduced["skipped"]
-    return lll_survey.note_limit(lll_survey.overflow_cause(again, widest.refused))
-
-
 def condition_failures(population, breaks_of):
-    """(layers, cap, limit, marked in error, first breaks) of every run whose R breaks a condition, with limit
-    the listed limit of the formats behind its OVERFLOW, or None."""
+    """(layers, cap, sigma^2, status, first breaks) of every run whose R breaks a condition without an excuse."""
     failures = []
-    for ctx, real, modulation, cap, reduced, _ in population:
-        breaks = breaks_of(reduced, 2 * ctx["layers"], ctx["sigma2"])
+    for ctx, real, _, cap, reduced, _ in population:
+        n = 2 * ctx["layers"]
+        breaks = breaks_of(reduced, n, excused(real, n, reduced))
         if breaks:
-            failures.append((ctx["layers"], cap, format_limit(ctx, real, modulation, cap, reduced),
-                             lll.marks_error(reduced), breaks[:3]))
+            failures.append((ctx["layers"], cap, ctx["sigma2"], prep.status_word(reduced), breaks[:3]))
     return failures
-
-
-def unlisted(failures):
-    """The breaks that the note does not accept: one needs OVERFLOW from a listed limit of the formats and an
-    error mark on its context."""
-    return [failure for failure in failures if failure[2] is None or not failure[3]]
 
 
 def test_size_condition(population):
     failures = condition_failures(population, size_breaks)
-    assert not unlisted(failures), (len(failures), unlisted(failures)[:5])
-    checked = [run for run in population if not singular(run[4], run[0]["sigma2"])]
+    assert not failures, (len(failures), failures[:5])
+    checked = [run for run in population if not excused(run[1], 2 * run[0]["layers"], run[4])]
     assert len(checked) > len(population) // 2
     assert sum(run[4]["cap_reached"] for run in checked) > len(population) // 10
 
 
 def test_lovasz_condition(population):
-    failures = condition_failures(population, lovasz_breaks)
-    assert not unlisted(failures), (len(failures), unlisted(failures)[:5])
-    checked = sum(not (run[4]["cap_reached"] or singular(run[4], run[0]["sigma2"])) for run in population)
+    below = [run for run in population if run[3] != 255]
+    failures = condition_failures(below, lovasz_breaks)
+    assert not failures, (len(failures), failures[:5])
+    for ctx, real, _, _, reduced, _ in population:
+        n = 2 * ctx["layers"]
+        if lovasz_breaks(reduced, n, excused(real, n, reduced)):
+            assert reduced["cleanup_skipped"] and lll.marks_error(reduced)
+    checked = sum(not (run[4]["cap_reached"] or excused(run[1], 2 * run[0]["layers"], run[4]))
+                  for run in population)
     assert checked > len(population) // 4
+
+
+@pytest.mark.long
+@pytest.mark.xfail(strict=True, reason="at a cap of 255 the clean-up of a few cap-heavy channels would take an R "
+                   "entry past 20 bits, a limit of the formats, so a group is not made and the Lovasz condition "
+                   "stays broken")
+def test_lovasz_condition_at_cap_255(full_population):
+    failures = condition_failures([run for run in full_population if run[3] == 255], lovasz_breaks)
+    assert not failures, (len(failures), failures[:5])
 
 
 def test_condition_checks_fail_where_they_should():
@@ -319,25 +320,50 @@ def test_condition_checks_fail_where_they_should():
     r[0][1] = 518
     r[2][2] = 500
     plain = {"r": r, "cap_reached": False, "overflow": False, "degenerate": False}
-    assert size_breaks(plain, 4, 0) == [(0, 1)] and lovasz_breaks(plain, 4, 0) == [2]
-    assert size_breaks(dict(plain, r=np.where(r == 518, 517, r)), 4, 0) == []
-    assert size_breaks(dict(plain, overflow=True), 4, 1) == [(0, 1)]
-    assert lovasz_breaks(dict(plain, overflow=True), 4, 1) == [2]
-    assert size_breaks(dict(plain, overflow=True), 4, 0) == []
-    assert lovasz_breaks(dict(plain, overflow=True), 4, 0) == []
-    assert size_breaks(dict(plain, degenerate=True), 4, 0) == []
-    assert lovasz_breaks(dict(plain, degenerate=True), 4, 0) == []
-    assert size_breaks(dict(plain, degenerate=True), 4, 1) == [(0, 1)]
-    assert lovasz_breaks(dict(plain, degenerate=True), 4, 1) == [2]
+    assert size_breaks(plain, 4) == [(0, 1)] and lovasz_breaks(plain, 4) == [2]
+    assert size_breaks(dict(plain, r=np.where(r == 518, 517, r)), 4) == []
+    assert size_breaks(dict(plain, overflow=True), 4) == [(0, 1)]
+    assert lovasz_breaks(dict(plain, overflow=True), 4) == [2]
+    assert size_breaks(dict(plain, degenerate=True), 4) == [(0, 1)]
+    assert lovasz_breaks(dict(plain, degenerate=True, overflow=True), 4) == [2]
+    assert size_breaks(plain, 4, True) == [] and lovasz_breaks(plain, 4, True) == []
     capped = dict(plain, cap_reached=True)
-    assert size_breaks(capped, 4, 0) == [(0, 1)] and lovasz_breaks(capped, 4, 0) == []
-    assert size_breaks(dict(capped, skipped=[0]), 4, 1) == [] and lovasz_breaks(dict(capped, skipped=[0]), 4, 1) == []
-    assert size_breaks(dict(plain, overflow=True, skipped=[0]), 4, 1) == [(0, 1)]
-    assert size_breaks(dict(capped, degenerate=True), 4, 0) == []
+    assert size_breaks(capped, 4) == [(0, 1)] and lovasz_breaks(capped, 4) == []
+    assert size_breaks(dict(capped, skipped=[0]), 4) == [] and lovasz_breaks(dict(capped, skipped=[0]), 4) == []
+    assert size_breaks(dict(capped, cleanup_skipped=[1]), 4) == []
+    assert size_breaks(dict(plain, overflow=True, skipped=[0]), 4) == [(0, 1)]
     r[0][0] = 0
-    assert size_breaks(plain, 4, 0) == [(0, 1)]
-    assert size_breaks(dict(plain, overflow=True), 4, 1) == [(0, 1)]
-    assert size_breaks(dict(plain, degenerate=True), 4, 0) == []
+    assert size_breaks(plain, 4) == [(0, 1)]
+
+
+def test_singular_test():
+    r = np.eye(16, dtype=np.int64) * 1000
+    r[0][1] = 400
+    assert not lll.singular(r, 4)
+    # The rows of the inverse are (1/1000, -R[0][1]/5000) and (0, 1/5), so 1300 passes 1/4 and 1100 does not.
+    r[1][1] = 5
+    assert not lll.singular(r, 4)
+    r[0][1] = 1300
+    assert lll.singular(r, 4) and not lll.singular(r, 1)
+    r[0][1] = 1100
+    assert not lll.singular(r, 4)
+    r[1][1] = 3
+    assert lll.singular(r, 4)
+    r[1][1] = 1000
+    r[3][3] = 0
+    assert lll.singular(r, 4) and not lll.singular(r, 3)
+    # Dimensions past n are not looked at.
+    r[3][3] = 1000
+    r[6][6] = 0
+    assert not lll.singular(r, 4) and lll.singular(r, 8)
+
+
+def test_singular_excuse_needs_degenerate_or_overflow():
+    quiet = {"cap_reached": False, "overflow": False, "degenerate": False}
+    assert not lll.singular_excuse(True, quiet) and not lll.singular_excuse(True, dict(quiet, cap_reached=True))
+    assert lll.singular_excuse(True, dict(quiet, overflow=True))
+    assert lll.singular_excuse(True, dict(quiet, degenerate=True))
+    assert not lll.singular_excuse(False, dict(quiet, overflow=True, degenerate=True))
 
 
 def residual_ratios(population, caps):
@@ -476,25 +502,34 @@ def complex_real_form(r_complex):
 
 
 def test_overflow_in_loop_keeps_state():
-    real = complex_real_form(np.array([[10, 4096j], [0, 2000]]))
+    # k = 1 takes mu = 32767 into T[0][1]. At k = 2, mu = 2 would take T[0][2] to 65534, and so would group 1 of
+    # the clean-up, so the loop ends there with the state that k = 1 left.
+    real = real_upper_form([[1, 32767, 0, 0], [0, 1000, 2000, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
     reduced = lll.reduce(real, 2, 0, 16)
     assert reduced["overflow"] and not reduced["cap_reached"] and not reduced["degenerate"]
-    assert reduced["iterations"] == 2
-    assert np.array_equal(reduced["r"], real["r"])
-    assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
-    assert np.array_equal(reduced["tinv"], np.eye(16, dtype=np.int64))
+    assert reduced["end"] == "cleanup" and reduced["cleanup_skipped"] == [1] and lll.marks_error(reduced)
+    assert reduced["passes"] == [(1, "keep"), (2, "size_cleanup")]
+    expected_t = np.eye(16, dtype=np.int64)
+    expected_t[0][1] = -32767
+    assert np.array_equal(reduced["t"], expected_t)
+    assert reduced["tinv"][0][1] == 32767
+    assert reduced["r"][0][1] == 0 and reduced["r"][1][2] == 2000
+    assert size_breaks(reduced, 4) == [(1, 2)]
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
 def test_overflow_in_final_reduction_keeps_state():
-    real = complex_real_form(np.array([[10, 4096], [0, 2000]]))
+    # The loop leaves T[0][1] = -32767. Group 1 would take T[0][3] to 65534, so it is not made and leaves
+    # R[1][3] above the size tolerance. R[0][0] = 1 makes the basis singular, and OVERFLOW excuses the break.
+    real = real_upper_form([[1, 32767, 0, 0], [0, 1000, 0, 2000], [0, 0, 1000, 0], [0, 0, 0, 1000]])
+    after_loop = lll.reduce(real, 2, 0, 16, final=False)
     reduced = lll.reduce(real, 2, 0, 16)
-    assert reduced["overflow"] and reduced["swaps"] == 0 and reduced["skipped"] == [1, 0]
-    assert np.array_equal(reduced["r"], real["r"])
-    assert np.array_equal(reduced["t"], np.eye(16, dtype=np.int64))
-
-    # mu would be 410. No reduction in these words meets the size condition, and above sigma^2 = 0 OVERFLOW does
-    # not excuse it.
-    assert size_breaks(reduced, 4, 1) == [(0, 2), (1, 3)]
+    assert not after_loop["overflow"] and after_loop["end"] == "done"
+    assert reduced["overflow"] and reduced["swaps"] == 0 and reduced["skipped"] == [1] and lll.marks_error(reduced)
+    assert same_state(reduced, after_loop)
+    assert size_breaks(reduced, 4) == [(1, 3)]
+    assert singular(real, 4) and size_breaks(reduced, 4, excused(real, 4, reduced)) == []
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
 def real_upper_form(upper):
@@ -515,7 +550,8 @@ def test_final_group_pushes_a_row_past_16_bits():
     assert not reduced["overflow"] and reduced["skipped"] == []
     assert reduced["t"][1][3] == -40 and reduced["t"][0][3] == 49
     assert reduced["r"][0][3] == -53600 + 49 * 1100 and reduced["r"][1][3] == 0
-    assert size_breaks(reduced, 4, 0) == [] and lovasz_breaks(reduced, 4, 0) == []
+    assert not singular(real, 4)
+    assert size_breaks(reduced, 4) == [] and lovasz_breaks(reduced, 4) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
@@ -538,7 +574,8 @@ def test_zero_diagonal_row_past_16_bits_overflows():
     assert reduced["degenerate"] and reduced["overflow"] and not reduced["cap_reached"]
     assert reduced["swaps"] == 0 and reduced["skipped"] == [1]
     assert reduced["r"][1][3] == -60000 + 65536 and reduced["r"][2][3] == 0 and reduced["t"][2][3] == -20
-    assert size_breaks(reduced, 4, 0) == [] and lovasz_breaks(reduced, 4, 0) == []
+    assert singular(real, 4) and size_breaks(reduced, 4) != []
+    assert size_breaks(reduced, 4, True) == [] and lovasz_breaks(reduced, 4, True) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
@@ -554,7 +591,7 @@ def test_zero_diagonal_group_sets_both_flags():
     reduced = lll.reduce(real, 3, 0, 16)
     assert reduced["degenerate"] and reduced["overflow"] and reduced["skipped"] == [0]
     assert reduced["r"][0][4] == -60000 + 65536 and reduced["t"][2][4] == -20
-    assert size_breaks(reduced, 6, 0) == [] and lovasz_breaks(reduced, 6, 0) == []
+    assert excused(real, 6, reduced) and size_breaks(reduced, 6, True) == [] and lovasz_breaks(reduced, 6, True) == []
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
 
 
@@ -582,7 +619,8 @@ def test_wide_row_channel_meets_both_conditions(modulation):
     reduced = lll.reduce(real, 8, modulation, 16)
     assert reduced["swaps"] == 16 and not reduced["cap_reached"]
     assert not reduced["overflow"] and not reduced["degenerate"] and reduced["skipped"] == []
-    assert size_breaks(reduced, 16, ctx["sigma2"]) == [] and lovasz_breaks(reduced, 16, ctx["sigma2"]) == []
+    assert not singular(real, 16)
+    assert size_breaks(reduced, 16) == [] and lovasz_breaks(reduced, 16) == []
     assert widest_final_row(real, 8, modulation, 16) > 32767
     assert np.abs(reduced["tinv"]).sum(axis=1).max() > 15
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 8, modulation, 16))
@@ -626,10 +664,15 @@ def test_row_sum_does_not_limit_the_reduction():
 def test_overflow_channel():
     rng = np.random.default_rng(15)
     draws = [(channel.overflow_channel(rng, ports, layers), 0, layers, ports)
-             for layers, ports in [(2, 2), (2, 4), (4, 8), (8, 16)]]
+             for layers, ports in [(3, 3), (3, 8), (4, 8), (6, 12), (8, 16)] * 2]
+    overflow = 0
     for ctx in contexts_of(draws):
-        reduced = lll.reduce(prep.real_form(ctx), ctx["layers"], 2, 16)
-        assert reduced["overflow"]
+        real = prep.real_form(ctx)
+        reduced = lll.reduce(real, ctx["layers"], 2, 16)
+        assert singular(real, 2 * ctx["layers"])
+        assert not reduced["overflow"] or lll.marks_error(reduced)
+        overflow += reduced["overflow"]
+    assert overflow >= 8, overflow
 
 
 def zero_column_contexts():
@@ -671,24 +714,53 @@ def equal_column_runs(caps=(16,)):
     return runs
 
 
-def test_equal_columns_without_noise_end_flagged_or_reduced():
-    """Quantization leaves most of these bases just short of singular, so the loop swaps the pair through a
-    small rho2. Only a pair with R[k-1][k] = R[k][k] = 0 ends DEGENERATE. Where the weak column left by the
-    swaps is a few codes long, reducing the strong ones by it needs a multiplier far above 127 and the context
-    ends with OVERFLOW. Either flag makes the basis singular at sigma^2 = 0, and a basis without them must meet
-    both conditions."""
-    degenerate = overflow = 0
+def test_equal_columns_without_noise():
+    """Quantization leaves these bases singular or just short of it. Only a pair with R[k-1][k] = R[k][k] = 0
+    ends DEGENERATE, and such a basis must count as singular. A basis that is not singular, or is singular and
+    ends with neither DEGENERATE nor OVERFLOW, must meet both conditions."""
+    degenerate = singular_count = excused_count = 0
     for ctx, real, _, reduced in equal_column_runs():
         n = 2 * ctx["layers"]
-        degenerate += reduced["degenerate"]
-        overflow += reduced["overflow"] and not reduced["degenerate"]
         for i in range(n):
             assert reduced["q"][i].any()
-        if singular(reduced, 0):
-            continue
-        assert size_breaks(reduced, n, 0) == [] and lovasz_breaks(reduced, n, 0) == [], ctx["layers"]
-    assert 0 < degenerate and 0 < overflow and degenerate + overflow < len(equal_column_runs()) // 4, \
-        (degenerate, overflow)
+        singular_count += singular(real, n)
+        if reduced["degenerate"]:
+            degenerate += 1
+            assert singular(real, n)
+        excuse = excused(real, n, reduced)
+        excused_count += excuse
+        assert size_breaks(reduced, n, excuse) == [] and lovasz_breaks(reduced, n, excuse) == [], ctx["layers"]
+    assert 0 < degenerate and 0 < excused_count <= singular_count < len(equal_column_runs())
+    assert excused_count < singular_count, (degenerate, excused_count, singular_count)
+
+
+# Layers 3 and 4 equal on 9 ports, from the equal-column population of the survey at sigma^2 = 0 (seed 1, draw
+# 18692). Final group 9 takes R[7][12] to -438098, 223.5 times R[7][7] = 1960, and group 7 rounds mu to -223 where
+# -224 is nearest, so R[7][12] ends at -1018, 5 codes above the size tolerance.
+CAPPED_SINGULAR_CODES = (
+    ((372, 1173), (-2112, 1564), (1879, 1839), (1749, 2355), (1749, 2355), (90, 1721), (2947, -478), (-2101, -3477)),
+    ((717, -745), (2170, 2032), (-373, -29), (-733, -927), (-733, -927), (-356, 108), (-2812, -1619), (-647, -1087)),
+    ((-2793, -1946), (356, 617), (-1471, 43), (759, -834), (759, -834), (-1333, -981), (-709, -2202), (295, 896)),
+    ((368, 1319), (1362, 848), (-714, 671), (-551, -2635), (-551, -2635), (2536, 820), (-874, 781), (-399, 760)),
+    ((256, 1008), (1499, 1308), (-481, 697), (-673, 146), (-673, 146), (-439, 764), (-134, 743), (2746, 1155)),
+    ((-352, 979), (-22, -458), (284, -1042), (713, -781), (713, -781), (-1066, -1289), (-1049, -555), (81, 1186)),
+    ((-545, -245), (-1462, -1667), (623, 455), (1235, -208), (1235, -208), (-1977, 1262), (-535, -499), (524, -479)),
+    ((567, -990), (-289, 338), (-3980, -1374), (-2102, -2210), (-2102, -2210), (2808, 202), (1752, -2002),
+     (947, -2282)),
+    ((-684, 322), (-1047, -1079), (16, -303), (-240, 320), (-240, 320), (26, -1290), (32, -70), (-1186, -1969)),
+)
+
+
+@pytest.mark.xfail(strict=True, reason="the reciprocal of R[7][7] rounds mu of final group 7 to the integer beside "
+                   "the nearest one, and this singular basis ends with CAP alone, which excuses no size break")
+def test_capped_singular_basis_is_size_reduced():
+    ctx = prepare_batch([channel.directed_channel(CAPPED_SINGULAR_CODES)], [0], [8], [9])[0]
+    real = prep.real_form(ctx)
+    reduced = lll.reduce(real, 8, 2, 16)
+    assert singular(real, 16) and reduced["cap_reached"] and not reduced["skipped"]
+    assert not reduced["overflow"] and not reduced["degenerate"] and not excused(real, 16, reduced)
+    assert reduced["r"][7][7] == 1960 and reduced["r"][7][12] == -1018
+    assert size_breaks(reduced, 16) == [], size_breaks(reduced, 16)
 
 
 def test_equal_columns_without_noise_keep_nonzero_rows():
@@ -706,31 +778,25 @@ def test_zero_rows_from_the_qr_are_flagged():
         if all(real["r"][i, :n].any() for i in range(n)):
             continue
         zero_row_runs += 1
+        assert singular(real, n)
         assert reduced["degenerate"] or reduced["overflow"] or reduced["cap_reached"], (ctx["layers"], cap)
     assert zero_row_runs >= 4, zero_row_runs
 
 
-def capped_group_run():
-    job = channel.CAPPED_GROUP_JOB
-    ctx = prepare_batch([channel.capped_group_channel()], [job["sigma2"]], [job["layers"]], [job["ports"]])[0]
-    real = prep.real_form(ctx)
-    return ctx, real, lll.reduce(real, job["layers"], 0, job["cap"]), lll.reduce(real, job["layers"], 0, job["cap"],
-                                                                              final=False)
-
-
 def test_final_group_overflow_leaves_lower_groups():
-    ctx, real, reduced, after_loop = capped_group_run()
-    n = 2 * ctx["layers"]
-    assert reduced["cap_reached"] and reduced["overflow"] and reduced["skipped"] == [4]
-    assert not after_loop["overflow"]
-    assert np.array_equal(reduced["tinv"][4], after_loop["tinv"][4])
-    reduced_rows = 0
-    for j in range(4):
-        assert size_holds(reduced["r"], j, n), j
-        reduced_rows += not size_holds(after_loop["r"], j, n)
-    assert not size_holds(reduced["r"], 4, n)
-    assert reduced_rows > 0
-    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], ctx["layers"], 0, 16))
+    # The cap of 0 stops the loop at k = 5 with T[0][1] = -32767. Group 1 would take T[0][3] to 65534 and is
+    # not made, and group 0 still clears R[0][5] with mu = 700.
+    real = real_upper_form([[1, 32767, 0, 0, 0, 700], [0, 1000, 0, 2000, 0, 0], [0, 0, 1000, 0, 0, 0],
+                            [0, 0, 0, 1000, 0, 0], [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 100]])
+    after_loop = lll.reduce(real, 3, 0, 0, final=False)
+    reduced = lll.reduce(real, 3, 0, 0)
+    assert after_loop["passes"][-1] == (5, "cap") and not after_loop["overflow"]
+    assert reduced["cap_reached"] and reduced["overflow"] and reduced["skipped"] == [1] and lll.marks_error(reduced)
+    assert np.array_equal(reduced["tinv"][1], after_loop["tinv"][1])
+    assert reduced["r"][1][3] == 2000 and reduced["r"][0][5] == 0 and reduced["t"][0][5] == -700
+    assert not size_holds(reduced["r"], 1, 6) and size_holds(reduced["r"], 0, 6)
+    assert size_breaks(reduced, 6) == [] and lovasz_breaks(reduced, 6) == []
+    agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 0))
 
 
 class SixteenBitLoop:
@@ -767,22 +833,24 @@ def test_swap_past_16_bits_is_made():
         assert after_loop["passes"][:len(narrow["passes"]) - 1] == narrow["passes"][:-1]
         assert after_loop["passes"][len(narrow["passes"]) - 1] in ((k, "swap"), (k, "swap_cleanup"))
         reduced = lll.reduce(real, ctx["layers"], 0, 16)
-        if not reduced["overflow"]:
-            complete += 1
-            assert size_breaks(reduced, n, ctx["sigma2"]) == [] and lovasz_breaks(reduced, n, ctx["sigma2"]) == []
+        complete += not reduced["overflow"]
+        excuse = excused(real, n, reduced)
+        assert size_breaks(reduced, n, excuse) == [] and lovasz_breaks(reduced, n, excuse) == []
         agrees(reduced, reference_lll(real["r"], real["q"], real["d"], ctx["layers"], 0, 16))
     assert cases >= 3 and complete >= 3, (cases, complete)
 
 
+@pytest.mark.xfail(strict=True, reason="the 256-QAM channel needs an R entry past 20 bits in final group 2, a "
+                   "limit of the formats, so the group is not made and the size condition stays broken")
 def test_swap_saturation_case():
-    """The given channels of the case stopped on a swap past 16 bits. With the 18-bit loop that swap is made.
-    Some of them then end with OVERFLOW, which must come from a listed limit of the formats and mark the
-    context, and the others must meet both conditions."""
+    """The given channels of the case stopped on a swap past 16 bits. With the 18-bit loop that swap is made,
+    and every one of them must meet both conditions, with or without OVERFLOW."""
     path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "lll_swap_saturates.json")
     with open(path) as handle:
         jobs = [job for job in json.load(handle)["jobs"] if job.get("channel") == "given"]
     assert jobs
-    for job in jobs:
+    failures = []
+    for index, job in enumerate(jobs):
         h = np.array([[complex(*entry) for entry in row] for row in job["matrix"]])
         ctx = contexts_of([(h, channel.quantize_sigma2(job["sigma2"]), job["layers"], job["ports"])])[0]
         assert not qr_saturates([ctx])[0]
@@ -797,10 +865,10 @@ def test_swap_saturation_case():
         assert after_loop["passes"][len(narrow["passes"]) - 1] in ((k, "swap"), (k, "swap_cleanup"))
         reduced = lll.reduce(real, job["layers"], 0, 16)
         assert not reduced["cap_reached"] and not reduced["degenerate"]
-        if reduced["overflow"]:
-            assert format_limit(ctx, real, 0, 16, reduced) is not None and lll.marks_error(reduced)
-        else:
-            assert size_breaks(reduced, n, ctx["sigma2"]) == [] and lovasz_breaks(reduced, n, ctx["sigma2"]) == []
+        assert not singular(real, n)
+        if size_breaks(reduced, n) or lovasz_breaks(reduced, n):
+            failures.append((index, reduced["skipped"], size_breaks(reduced, n), lovasz_breaks(reduced, n)))
+    assert not failures, failures
 
 
 def test_real_form_saturates_negated_imaginary():

@@ -75,6 +75,8 @@ CHANNELS = {
     "d_saturated": (channel.d_saturated_channel, channel.D_SATURATED_JOB),
     "diagonal_round": (channel.diagonal_round_channel, channel.DIAGONAL_ROUND_JOB),
     "recip_size": (channel.recip_size_channel, channel.RECIP_SIZE_JOB),
+    "correlated_three": (channel.correlated_three_channel, channel.CORRELATED_THREE_JOB),
+    "full_rank_zero": (channel.full_rank_zero_channel, channel.FULL_RANK_ZERO_JOB),
 }
 
 # Flags and loop end of each channel at its own cap.
@@ -82,7 +84,7 @@ STATUS = {
     "equal_columns": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done"},
     "loop_row": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done"},
     "strong_pair": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done"},
-    "capped_group": {"cap_reached": True, "overflow": True, "degenerate": False, "end": "cap", "skipped": [4]},
+    "capped_group": {"cap_reached": True, "overflow": False, "degenerate": False, "end": "cap", "skipped": []},
     "wide_row": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done", "swaps": 16},
     "one_cleanup": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done", "cleanups": 1},
     "d_saturated": {"cap_reached": False, "overflow": True, "degenerate": False, "end": "done", "cleanups": 0,
@@ -90,6 +92,10 @@ STATUS = {
     "diagonal_round": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done", "cleanups": 0,
                        "swaps": 5},
     "recip_size": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done"},
+    "correlated_three": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done", "swaps": 9,
+                         "cleanups": 0},
+    "full_rank_zero": {"cap_reached": False, "overflow": False, "degenerate": False, "end": "done", "swaps": 8,
+                       "cleanups": 0},
 }
 
 
@@ -115,11 +121,11 @@ def test_directed_status(name):
 
 @pytest.mark.parametrize("name", sorted(CHANNELS))
 def test_directed_conditions(name):
-    """Both conditions from R with the note's tolerances. The sigma^2 of every channel is above 0, so only
-    CAP can excuse a break: the Lovasz condition always, the size condition when a group was not made."""
-    job, ctx, _, reduced, _ = run(name)
-    assert ctx["sigma2"] > 0
+    """Both conditions from R with the note's tolerances. No basis here is singular, so only CAP can excuse a
+    break: the Lovasz condition always, the size condition when a group was not made."""
+    job, ctx, real, reduced, _ = run(name)
     n = 2 * job["layers"]
+    assert not lll.singular(real["r"], n)
     size = size_breaks(reduced["r"], n)
     lovasz = lovasz_breaks(reduced["r"], n)
     if reduced["cap_reached"]:
@@ -127,6 +133,144 @@ def test_directed_conditions(name):
         if reduced["skipped"]:
             size = []
     assert size == [] and lovasz == [], (size[:4], lovasz, reduced["passes"][-2:])
+
+
+class NarrowWords:
+    """T and mu held to S7.0 again, as the reduction stood before its 16-bit transform."""
+
+    def __enter__(self):
+        self.saved = lll.T_MAX, lll.MU_MAX
+        lll.T_MAX = lll.MU_MAX = 127
+        return self
+
+    def __exit__(self, *_):
+        lll.T_MAX, lll.MU_MAX = self.saved
+
+
+@pytest.mark.parametrize("name, lovasz_before", [("correlated_three", [4, 5]), ("full_rank_zero", [5])])
+def test_correlated_layers_meet_both_conditions(name, lovasz_before):
+    """Three nearly parallel layers need transform entries past S7.0. With the 16-bit words they meet both
+    conditions without a flag, where the 8-bit words ended with OVERFLOW after 6 swaps and broke the Lovasz
+    condition."""
+    job, ctx, real, reduced, _ = run(name)
+    n = 2 * job["layers"]
+    assert not reduced["cap_reached"] and not reduced["overflow"] and not lll.marks_error(reduced)
+    assert size_breaks(reduced["r"], n) == [] and lovasz_breaks(reduced["r"], n) == []
+    assert np.array_equal(reduced["t"] @ reduced["tinv"], np.eye(16, dtype=np.int64))
+    assert 16 <= np.abs(reduced["t"]).max() <= 25
+    with NarrowWords():
+        narrow = lll.reduce(real, job["layers"], parse_modulation(job["modulation"]), job["cap"])
+    assert narrow["overflow"] and narrow["swaps"] == 6 and prep.status_word(narrow) == 0x206
+    assert lovasz_breaks(narrow["r"], n) == lovasz_before
+
+
+def test_correlated_three_narrow_state():
+    job, _, real, _, _ = run("correlated_three")
+    with NarrowWords():
+        narrow = lll.reduce(real, job["layers"], parse_modulation(job["modulation"]), job["cap"])
+    assert narrow["r"][4][4] == 1491 and narrow["r"][4][5] == -30 and narrow["r"][5][5] == 59
+
+
+def test_full_rank_zero_is_not_singular():
+    job, ctx, real, _, _ = run("full_rank_zero")
+    n = 2 * job["layers"]
+    assert ctx["sigma2"] == 0 and not lll.singular(real["r"], n)
+    rows = np.linalg.norm(np.linalg.inv(real["r"][:n, :n].astype(float)), axis=1)
+    assert 0.03 < rows.max() < 0.04
+
+
+def test_dependent_column_is_singular():
+    # Layer 1 equals layer 0, so the real form has a zero diagonal at dimensions 2 and 3.
+    real = complex_real_form(np.array([[1000 + 300j, 1000 + 300j], [0, 0]]))
+    assert real["r"][2][2] == 0 and lll.singular(real["r"], 4) and not lll.singular(real["r"], 2)
+    rng = np.random.default_rng(25)
+    h = channel.rayleigh(rng, 6, 3)
+    h[:, 2] = 0.0
+    ctx = prepare_batch([channel.pad_channel(*channel.quantize(h))], [0], [3], [6])[0]
+    real = prep.real_form(ctx)
+    assert 0 in np.diagonal(real["r"])[:6] and lll.singular(real["r"], 6)
+
+
+class StartingTransform:
+    """The model's state starts from the given T and T^-1 rather than the identity. No channel of the
+    populations takes T^-1 past 16 bits, so its limit is tested from such a state."""
+
+    def __init__(self, pairs):
+        self.t = np.eye(16, dtype=np.int64)
+        self.tinv = np.eye(16, dtype=np.int64)
+        for row, column, value in pairs:
+            self.t[row][column] = -value
+            self.tinv[row][column] = value
+        assert np.array_equal(self.t @ self.tinv, np.eye(16, dtype=np.int64))
+
+    def __enter__(self):
+        start = self.saved = lll._State.__init__
+        transform = self
+
+        def started(state, real, layers, modulation):
+            start(state, real, layers, modulation)
+            state.t = [[int(v) for v in row] for row in transform.t]
+            state.tinv = [[int(v) for v in row] for row in transform.tinv]
+
+        lll._State.__init__ = started
+        return self
+
+    def __exit__(self, *_):
+        lll._State.__init__ = self.saved
+
+
+def exact_inverse(reduced):
+    return np.array_equal(reduced["t"] @ reduced["tinv"], np.eye(16, dtype=np.int64))
+
+
+@pytest.mark.parametrize("sign", [1, -1])
+def test_tinv_limit_in_the_loop(sign):
+    # mu = 1 at k = 1 would add row 1 of T^-1 to row 0 and take Tinv[0][2] to 40000 times the sign. Group 0 of
+    # the clean-up asks for the same update, so the loop ends there and the final group 0 is not made either.
+    real = real_upper_form([[1000, 600, 0, 0], [0, 1000, 0, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
+    with StartingTransform([(0, 2, sign * 20000), (1, 2, sign * 20000)]):
+        reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["passes"] == [(1, "size_cleanup")] and reduced["end"] == "cleanup"
+    assert reduced["cleanup_skipped"] == [0] and reduced["skipped"] == [0]
+    assert reduced["overflow"] and not reduced["cap_reached"] and lll.marks_error(reduced)
+    assert reduced["tinv"][0][:3].tolist() == [1, 0, sign * 20000] and reduced["t"][0][1] == 0
+    assert reduced["r"][0][1] == 600 and exact_inverse(reduced)
+    assert prep.status_word(reduced) == 0x200
+
+
+def test_tinv_limit_in_a_final_group():
+    # The loop changes nothing. Group 0 would take mu = 1 for column 2 and add row 2 of T^-1 to row 0, which
+    # takes Tinv[0][3] to 40000, so the group is not made and R[0][2] stays above the size tolerance.
+    real = real_upper_form([[1000, 0, 600, 0], [0, 1000, 0, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
+    with StartingTransform([(0, 3, 20000), (2, 3, 20000)]):
+        after_loop = lll.reduce(real, 2, 0, 16, final=False)
+        reduced = lll.reduce(real, 2, 0, 16)
+    assert not after_loop["overflow"] and after_loop["end"] == "done"
+    assert reduced["skipped"] == [0] and reduced["overflow"] and lll.marks_error(reduced)
+    assert reduced["tinv"][0][3] == 20000 and reduced["t"][0][2] == 0 and reduced["r"][0][2] == 600
+    assert exact_inverse(reduced)
+
+
+def test_tinv_limit_at_the_edge():
+    # Tinv[0][2] reaches 32767 and the update is made. One more takes it to 32768, and the update is not made.
+    real = real_upper_form([[1000, 0, 600, 0], [0, 1000, 0, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
+    with StartingTransform([(0, 3, 16384), (2, 3, 16383)]):
+        reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["skipped"] == [] and not reduced["overflow"] and reduced["tinv"][0][3] == 32767
+    assert exact_inverse(reduced)
+    with StartingTransform([(0, 3, 16384), (2, 3, 16384)]):
+        reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["skipped"] == [0] and reduced["overflow"] and reduced["tinv"][0][3] == 16384
+
+
+def test_update_past_both_limits_is_not_made():
+    # mu = 2 at k = 1 would take T[3][1] to -40000 and Tinv[0][2] to 40000. Neither the update nor the
+    # clean-up's group 0 is made.
+    real = real_upper_form([[1000, 2000, 0, 0], [0, 1000, 0, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
+    with StartingTransform([(3, 0, -20000), (1, 2, 20000)]):
+        reduced = lll.reduce(real, 2, 0, 16)
+    assert reduced["end"] == "cleanup" and reduced["cleanup_skipped"] == [0] and reduced["overflow"]
+    assert reduced["tinv"][0][2] == 0 and reduced["r"][0][1] == 2000 and exact_inverse(reduced)
 
 
 def test_equal_columns_swap_below_the_rho2_limit():
@@ -140,11 +284,12 @@ def test_loop_words_past_16_bits(name):
     assert 32767 < recorder.loop_r_max <= 131071 and reduced["cleanups"] == 0
 
 
-def test_capped_group_breaks_size_only_where_excused():
+def test_capped_group_is_size_reduced_under_cap():
+    # The final size reduction makes every group of this capped context, so CAP excuses only the Lovasz breaks.
     job, _, _, reduced, _ = run("capped_group")
     n = 2 * job["layers"]
-    assert size_breaks(reduced["r"], n) and all(j == 4 for j, _ in size_breaks(reduced["r"], n))
-    assert lll.marks_error(reduced)
+    assert reduced["cap_reached"] and not reduced["skipped"] and not lll.marks_error(reduced)
+    assert size_breaks(reduced["r"], n) == [] and lovasz_breaks(reduced["r"], n) != []
 
 
 def test_one_cleanup_repeats_its_pass():
@@ -270,24 +415,25 @@ def test_loop_word_limit_is_18_bits(upper_entry, cleanups):
 
 
 # A basis from a random search over 16-bit upper-triangular codes. At k = 3 its size reduction leaves 18 bits on
-# pass 8 and asks for a T entry past 127 on pass 19, and the groups 3 and 2 of a second clean-up need one too.
-NO_CLEANUP_UPPER = [[12362, -23560, -23103, 4113, -18243, -9363], [0, 8309, -18411, -14716, 23607, -4768],
-                    [0, 0, 11059, -16774, 10687, 11375], [0, 0, 0, 17424, 8849, 21338], [0, 0, 0, 0, 30229, -15938],
-                    [0, 0, 0, 0, 0, 508]]
+# pass 15 and asks for a T entry past 32767 at k = 4 on pass 21, and group 3 of a second clean-up needs one too.
+NO_CLEANUP_UPPER = [[165, 10992, 10944, -3172, 30672, 29013], [0, 364, -16898, -26825, -12741, -18723],
+                    [0, 0, 24424, -6449, -21658, -28596], [0, 0, 0, 27561, 12836, -3415],
+                    [0, 0, 0, 0, 12114, -21542], [0, 0, 0, 0, 0, 2256]]
 
 
 def test_no_cleanup_left_ends_the_loop():
     real = real_upper_form(NO_CLEANUP_UPPER)
     reduced = lll.reduce(real, 3, 0, 16)
-    assert reduced["iterations"] == 19 and reduced["passes"][7] == (3, "size_cleanup")
-    assert reduced["passes"][-1] == (3, "size_overflow") and reduced["end"] == "overflow"
-    assert reduced["cleanup_passes"] == [(8, 3)] and reduced["cleanup_skipped"] == []
+    assert reduced["iterations"] == 21 and reduced["passes"][14] == (3, "size_cleanup")
+    assert reduced["passes"][-1] == (4, "size_overflow") and reduced["end"] == "overflow"
+    assert reduced["cleanup_passes"] == [(15, 3)] and reduced["cleanup_skipped"] == []
     assert reduced["overflow"] and reduced["swaps"] == 8 and not reduced["cap_reached"]
+    assert reduced["skipped"] == [3]
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 16))
 
     reduced = lll.reduce(real, 3, 0, 17)
-    assert reduced["passes"][-1] == (3, "size_cleanup") and reduced["cleanup_passes"] == [(8, 3), (19, 3)]
-    assert reduced["end"] == "cleanup" and reduced["cleanup_skipped"] == [3, 2] and lll.marks_error(reduced)
+    assert reduced["passes"][-1] == (4, "size_cleanup") and reduced["cleanup_passes"] == [(15, 3), (21, 4)]
+    assert reduced["end"] == "cleanup" and reduced["cleanup_skipped"] == [3] and lll.marks_error(reduced)
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 3, 0, 17))
 
 
@@ -323,21 +469,25 @@ def test_new_diagonal_never_passes_b():
 
 
 def test_cleanup_with_a_group_not_made_ends_the_loop():
-    # mu = 410 at k = 2. The clean-up cannot make groups 1 and 0 either.
-    real = complex_real_form(np.array([[10, 4096j], [0, 2000]]))
+    # k = 1 leaves T[0][1] = -32767, so mu = 2 at k = 2 would take T[0][2] to 65534. Group 1 of the clean-up
+    # asks for the same update and group 0 has nothing to do.
+    real = real_upper_form([[1, 32767, 0, 0], [0, 1000, 2000, 0], [0, 0, 1000, 0], [0, 0, 0, 1000]])
     reduced = lll.reduce(real, 2, 0, 16)
     assert reduced["passes"] == [(1, "keep"), (2, "size_cleanup")] and reduced["end"] == "cleanup"
-    assert reduced["cleanup_skipped"] == [1, 0] and reduced["skipped"] == [1, 0]
+    assert reduced["cleanup_skipped"] == [1] and reduced["skipped"] == [1]
     assert reduced["overflow"] and lll.marks_error(reduced)
     agrees(reduced, reference_lll(real["r"], real["q"], real["d"], 2, 0, 16))
 
 
 def test_degenerate_needs_both_entries_zero():
-    # R[1][1] = 0 with R[0][1] = 0 ends DEGENERATE. R[0][1] = 1 gives rho2 = 1, which the swap takes.
+    # R[1][1] = 0 with R[0][1] = 0 ends DEGENERATE. R[0][1] = 1 gives rho2 = 1, which the swap takes. The swap
+    # leaves R[0][0] = 1 above R[0][1] = 1000 and a zero R[1][1], so mu = 1000 clears the pair and the next
+    # due swap ends DEGENERATE.
     reduced = lll.reduce(real_upper_form([[1000, 0], [0, 0]]), 1, 0, 16)
     assert reduced["degenerate"] and reduced["end"] == "degenerate" and reduced["swaps"] == 0
     reduced = lll.reduce(real_upper_form([[1000, 1], [0, 0]]), 1, 0, 16)
-    assert not reduced["degenerate"] and reduced["swaps"] == 1 and reduced["rotations"][0][1:] == (16384, 0)
+    assert reduced["swaps"] == 1 and reduced["rotations"][0][1:] == (16384, 0)
+    assert reduced["passes"] == [(1, "swap"), (1, "degenerate")] and reduced["t"][1][1] == -1000
 
 
 def test_error_mark_sources():

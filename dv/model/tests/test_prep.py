@@ -24,16 +24,17 @@ def test_reduction_beats_decode():
     zmin, zmax = bounds(reduced["tinv"], 6, 1)
     beats = prep.lr_beats(reduced, zmin, zmax)
     assert [(kind, index) for kind, index, _ in beats] == (
-        [("TINV", b) for b in range(4)] + [("T", b) for b in range(4)] + [("BOUNDS", 0)]
+        [("TINV", b) for b in range(8)] + [("T", b) for b in range(8)] + [("BOUNDS", 0)]
         + [("DIAG", 0), ("DIAG", 1)] + [("RCOL", l) for l in range(16)] + [("QROW", r) for r in range(16)])
-    assert len(prep.lll_beats(reduced)) == 42 and len(prep.qr_beats(reduced)) == 34
+    assert len(prep.lll_beats(reduced)) == prep.BEATS_LLL == 50 and len(prep.qr_beats(reduced)) == prep.BEATS_QR
+    assert len(beats) == prep.BEATS_LR == 51
     for kind, index, data in beats:
         assert data >> prep.PREP_W == 0
         if kind in ("T", "TINV"):
             matrix = reduced["t" if kind == "T" else "tinv"]
-            for i in range(4):
+            for i in range(2):
                 for j in range(16):
-                    assert field(data, 128 * i + 8 * j, 8) == matrix[4 * index + i][j]
+                    assert field(data, 256 * i + 16 * j, 16) == matrix[2 * index + i][j]
         elif kind == "BOUNDS":
             assert [field(data, 8 * l, 8) for l in range(16)] == zmin.tolist()
             assert [field(data, 128 + 8 * l, 8) for l in range(16)] == zmax.tolist()
@@ -46,6 +47,17 @@ def test_reduction_beats_decode():
             assert [field(data, 16 * i, 16) for i in range(16)] == reduced["r"][:, index].tolist()
         else:
             assert [field(data, 16 * m, 16) for m in range(32)] == reduced["q"][index].tolist()
+
+
+def test_matrix_words_round_trip():
+    rng = np.random.default_rng(4)
+    matrix = rng.integers(-32767, 32768, (16, 16))
+    matrix[0][0], matrix[15][15], matrix[9][4] = 32767, -32767, -1
+    words = prep.matrix_words(matrix)
+    assert len(words) == prep.T_BEATS == 8 and all(word >> prep.PREP_W == 0 for word in words)
+    decoded = [[field(words[b], 256 * i + 16 * j, 16) for j in range(16)] for b in range(8) for i in range(2)]
+    assert np.array_equal(np.array(decoded), matrix)
+    assert field(words[4], 256 + 16 * 4, 16) == -1 and words[7] >> 496 == 32769
 
 
 def test_status_word():

@@ -41,8 +41,8 @@ def context(seed, layers, ports, modulation, kind="rayleigh", sigma2=0.01, lr=Tr
     return prepare(h_re, h_im, channel.quantize_sigma2(sigma2), layers, ports, modulation, lr, cap)
 
 
-def matrix_from_bytes(words, field, first):
-    return np.array([[signed(words[(field, first + 4 * i + b)] >> (8 * m), 8) for b in range(4) for m in range(4)]
+def matrix_from_halves(words, field, first):
+    return np.array([[signed(words[(field, first + 8 * i + b)] >> (16 * m), 16) for b in range(8) for m in range(2)]
                      for i in range(16)], dtype=np.int64)
 
 
@@ -99,7 +99,7 @@ def test_fields_decode_to_the_context(seed, layers, ports, modulation):
     assert words[(2, 1)] == ctx["sigma2"]
     assert words[(2, 2)] == ctx["inv_s2"]
     assert all(words[(2, word)] == 0 for word in range(3, 16))
-    assert np.array_equal(matrix_from_bytes(words, 2, 16), reduced["t"])
+    assert np.array_equal(matrix_from_halves(words, 2, 16), reduced["t"])
 
     # rotation data, signed values in the low half with the high half empty
     for level in range(16):
@@ -108,9 +108,9 @@ def test_fields_decode_to_the_context(seed, layers, ports, modulation):
         assert words[(3, 16 + level)] == reduced["recip"][level]
 
     # T^-1, and T T^-1 = I from the words alone
-    tinv = matrix_from_bytes(words, 4, 0)
+    tinv = matrix_from_halves(words, 4, 0)
     assert np.array_equal(tinv, reduced["tinv"])
-    assert np.array_equal(matrix_from_bytes(words, 2, 16) @ tinv, np.eye(16, dtype=np.int64))
+    assert np.array_equal(matrix_from_halves(words, 2, 16) @ tinv, np.eye(16, dtype=np.int64))
 
     # reduction status
     status = words[(5, 0)]
@@ -120,20 +120,36 @@ def test_fields_decode_to_the_context(seed, layers, ports, modulation):
     assert status >> 11 == 0
 
 
+def test_transform_words_layout():
+    t = np.arange(256, dtype=np.int64).reshape(16, 16) * 131 - 16000
+    t[3][5], t[7][0], t[15][15] = 32767, -32767, -1
+    tinv = -t
+    ctx = context(3, 4, 8, 1, "cap_heavy")
+    ctx["reduced"] = dict(ctx["reduced"], t=t, tinv=tinv)
+    words, _ = words_of(ctx, True)
+    assert np.array_equal(matrix_from_halves(words, 2, 16), t)
+    assert np.array_equal(matrix_from_halves(words, 4, 0), tinv)
+    assert words[(2, 16 + 8 * 3 + 2)] == (t[3][4] & 0xFFFF) | (32767 << 16)
+    assert words[(2, 16 + 8 * 7)] == (-32767 & 0xFFFF) | ((int(t[7][1]) & 0xFFFF) << 16)
+    assert words[(4, 127)] == (-int(t[15][14]) & 0xFFFF) | (1 << 16)
+    assert words[(2, 143)] >> 16 == 0xFFFF and words[(2, 144)] == 0 and words[(4, 128)] == 0
+    assert FIELD_WORDS[2] == 144 and FIELD_WORDS[4] == 128
+
+
 def test_reduction_changes_the_image():
     ctx = context(5, 8, 16, 2, "cap_heavy", sigma2=0.001)
     assert ctx["reduced"]["swaps"] > 0
     words, _ = words_of(ctx, True)
-    assert not np.array_equal(matrix_from_bytes(words, 2, 16), np.eye(16, dtype=np.int64))
-    assert not np.array_equal(matrix_from_bytes(words, 4, 0), np.eye(16, dtype=np.int64))
+    assert not np.array_equal(matrix_from_halves(words, 2, 16), np.eye(16, dtype=np.int64))
+    assert not np.array_equal(matrix_from_halves(words, 4, 0), np.eye(16, dtype=np.int64))
 
 
 def test_without_reduction_transform_is_identity():
     ctx = context(5, 8, 16, 2, "cap_heavy", sigma2=0.001, lr=False)
     words, _ = words_of(ctx, False)
     eye = np.eye(16, dtype=np.int64)
-    assert np.array_equal(matrix_from_bytes(words, 2, 16), eye)
-    assert np.array_equal(matrix_from_bytes(words, 4, 0), eye)
+    assert np.array_equal(matrix_from_halves(words, 2, 16), eye)
+    assert np.array_equal(matrix_from_halves(words, 4, 0), eye)
     assert words[(5, 0)] == 0
     real = ctx["real"]
     assert all(signed(words[(3, level)], 16) == real["d"][level] for level in range(16))
@@ -147,7 +163,7 @@ def test_without_reduction_transform_is_identity():
     # The reduction's own fields are ignored without it, even when the context carries them.
     reduced = context(5, 8, 16, 2, "cap_heavy", sigma2=0.001, lr=True)
     words, _ = words_of(reduced, False)
-    assert np.array_equal(matrix_from_bytes(words, 4, 0), eye)
+    assert np.array_equal(matrix_from_halves(words, 4, 0), eye)
     assert words[(5, 0)] == 0
 
 
@@ -200,12 +216,12 @@ def test_case_script(lr, tmp_path):
     unused = [line for line in script if line[0] == "CTX_STATE" and line[3] == "fffffffe"]
     assert [line[1] for line in unused] == ["000002c8", "00000110"]
 
-    # Without the reduction the T^-1 words are the identity, one diagonal byte in each of 16 words.
+    # Without the reduction the T^-1 words are the identity, one diagonal half in each of 16 words.
     tinv = {int(line[1], 16): int(line[2], 16) for line in script
             if line[0] == "CTX" and (int(line[1], 16) >> 12) & 0xF == 4}
     nonzero = [word for word in tinv.values() if word]
     if not lr:
-        assert sorted(nonzero) == sorted([1 << (8 * (i % 4)) for i in range(16)] * 6)
+        assert sorted(nonzero) == sorted([1 << (16 * (i % 2)) for i in range(16)] * 6)
     else:
         assert len(nonzero) > 16 * 6
 

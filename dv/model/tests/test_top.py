@@ -117,8 +117,8 @@ def test_project_cases_run(path, build, tmp_path):
     if name == "lll_zero_column" and build[0]:
         given = [entry["lll"] for entry, spec in zip(jobs, case["jobs"]) if spec.get("channel") == "given"]
         assert given and all(status["degenerate"] and not status["overflow"] for status in given)
-    # The swaps past 16 bits of these channels are made in the loop's 18 bits. The reduction model's tests check
-    # that an OVERFLOW some of them still end with comes from a listed limit of the formats.
+    # The swaps past 16 bits of these channels are made in the loop's 18 bits. One context still drops a final
+    # group for an R entry past 20 bits, which test_swap_saturation_case keeps as an expected failure.
     if name == "lll_swap_saturates" and build[0]:
         given = [entry["lll"] for entry, spec in zip(jobs, case["jobs"]) if spec.get("channel") == "given"]
         assert given and not any(status["degenerate"] or status["cap"] for status in given)
@@ -143,7 +143,7 @@ def test_build_register_and_iterative_jobs(tmp_path):
 
 def test_reduction_flags_and_cap_counter(tmp_path):
     jobs = [job(layers=8, ports=8, modulation="QPSK", channel="cap_heavy", snr_db=30, swap_cap=0, prb_count=3),
-            job(tag=6, layers=2, ports=2, channel="overflow", sigma2=0.0, bank=1)]
+            job(tag=6, layers=4, ports=8, channel="overflow", sigma2=0.0, bank=1)]
     run_case({"name": "flags", "seed": 9, "jobs": jobs}, tmp_path / "lr", True, False)
     lines = host_lines(tmp_path / "lr")
     assert "R 010 00000600 ffffffff" in lines and "W 010 00000600" in lines

@@ -80,16 +80,21 @@ def cap_heavy(rng, ports, layers, column_norm=6.0):
 
 
 def overflow_channel(rng, ports, layers):
-    """A channel whose weakest column is tiny and nearly parallel to a strong one.
+    """A weak column of 8 codes on port 0 beside two strong columns with +-15 on port 0, the second of which is
+    30 times the first's part on the other ports plus a Rayleigh part. Use it with sigma^2 = 0.
 
-    Size reduction then needs a multiplier far above 127. Use it with sigma^2 = 0 or a high SNR.
+    With three layers or more, group 0 of the final size reduction needs a multiplier near 31 times 15 over
+    the weak diagonal of about 4 codes, far beyond MU_MAX, so most of these bases end with OVERFLOW. The basis
+    is singular by the test of lll.singular.
     """
     h = rayleigh(rng, ports, layers, gain=0.5)
     h[:, 0] = 0.0
-    h[0, 0] = 0.002
-    if layers >= 2:
-        h[:, 1] = 0.05 * h[:, 1]
-        h[0, 1] = 4.0j
+    h[0, 0] = 0.004
+    if layers >= 3:
+        h[1:, 1] *= 0.8 / np.linalg.norm(h[1:, 1])
+        h[0, 1] = 15.0
+        h[1:, 2] = 30.0 * h[1:, 1] + h[1:, 2] * (1.5 / np.linalg.norm(h[1:, 2]))
+        h[0, 2] = -15.0
     return h
 
 
@@ -170,8 +175,8 @@ def strong_pair_channel():
     return directed_channel(STRONG_PAIR_CODES)
 
 
-# Seven nearly parallel layers on 14 ports. The cap is reached, and the final size reduction then needs a T
-# entry outside S7.0, so a group is not made.
+# Seven nearly parallel layers on 14 ports. The cap is reached after 16 swaps, and the final size reduction
+# makes every group, with T entries up to 28.
 CAPPED_GROUP_CODES = (
     ((1236, 896), (1177, 861), (-1252, -1042), (1226, 796), (-1257, -875), (1254, 898), (-1087, -832)),
     ((-41, 445), (57, 529), (81, -356), (-51, 495), (-54, -425), (73, 385), (157, -402)),
@@ -279,3 +284,31 @@ RECIP_SIZE_JOB = {"layers": 6, "ports": 7, "sigma2": 7093, "modulation": "QPSK",
 
 def recip_size_channel():
     return directed_channel(RECIP_SIZE_CODES)
+
+
+# Three nearly parallel layers on 3 ports, 256-QAM at sigma^2 code 17, PRB 207 of bank 1.
+CORRELATED_THREE_CODES = (
+    ((-267, -2369), (-218, -2444), (300, 2410)),
+    ((971, 210), (1049, 310), (-1004, -200)),
+    ((4142, 1439), (4153, 1491), (-4049, -1354)),
+)
+CORRELATED_THREE_JOB = {"layers": 3, "ports": 3, "sigma2": 0x11, "modulation": "256QAM", "k": 8, "cap": 16,
+                        "prb": 207, "bank": 1}
+
+
+def correlated_three_channel():
+    return directed_channel(CORRELATED_THREE_CODES)
+
+
+# Three nearly parallel layers on 3 ports, 16-QAM at sigma^2 code 0, PRB 220 of bank 0. The basis is full rank.
+FULL_RANK_ZERO_CODES = (
+    ((1097, -1207), (1099, -1229), (-1105, 1294)),
+    ((-2511, -2595), (-2451, -2568), (2538, 2547)),
+    ((716, -980), (671, -961), (-733, 1001)),
+)
+FULL_RANK_ZERO_JOB = {"layers": 3, "ports": 3, "sigma2": 0, "modulation": "16QAM", "k": 8, "cap": 16,
+                      "prb": 220, "bank": 0}
+
+
+def full_rank_zero_channel():
+    return directed_channel(FULL_RANK_ZERO_CODES)

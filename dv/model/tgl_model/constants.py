@@ -75,8 +75,11 @@ def dimension_label(level, modulation):
 
 
 # LATTICE REDUCTION
-T_MAX = 127
-MU_MAX = 127
+T_W = 16
+T_MAX = 32767  # T and Tinv entries, S15.0
+MU_MAX = 32767
+Z_MAX = 127  # lattice integers and bounds
+BOUND_SUM_W = 23  # row sums of the bounds before the clamp
 RHO2_MIN = 1 << 10  # smallest input of the inverse square root
 RHO2_SHIFT = 10  # rho2 below RHO2_MIN is taken times 2^10, a and c times 2^5
 LOOP_R_W = 18

@@ -2,7 +2,7 @@ import itertools
 
 import numpy as np
 
-from .constants import OMEGA, amplitude, bits_per_symbol, levels_per_dim
+from .constants import MU_MAX, OMEGA, T_MAX, Z_MAX, amplitude, bits_per_symbol, levels_per_dim
 from .llr import label_table
 
 
@@ -44,8 +44,6 @@ def real_rows(qh):
 
 # LATTICE REDUCTION
 
-T_MAX = 127
-
 
 def lll_float(r, q, d, modulation, cap):
     """LLL with delta = 3/4 on the real R (n x n), rotating Q (n x 2P) and d (n), in double precision.
@@ -72,7 +70,7 @@ def lll_float(r, q, d, modulation, cap):
         mus = {k: mu for k, mu in mus.items() if mu != 0}
         if not mus:
             return True
-        if any(abs(mu) > T_MAX for mu in mus.values()):
+        if any(abs(mu) > MU_MAX for mu in mus.values()):
             return False
         new_t = {k: t[:, k] - mu * t[:, j] for k, mu in mus.items()}
         new_row = tinv[j] + sum(mu * tinv[k] for k, mu in mus.items())
@@ -130,7 +128,7 @@ def bounds_float(tinv, modulation):
     positive = tinv > 0
     zmin = np.where(positive, tinv * wmin, tinv * wmax).sum(axis=1)
     zmax = np.where(positive, tinv * wmax, tinv * wmin).sum(axis=1)
-    return np.maximum(zmin, -T_MAX), np.minimum(zmax, T_MAX)
+    return np.maximum(zmin, -Z_MAX), np.minimum(zmax, Z_MAX)
 
 
 # TREE SEARCH

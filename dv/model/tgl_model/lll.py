@@ -11,6 +11,7 @@ INVSQRT_ITER = 20
 GIVENS_FRAC = 14
 GIVENS_HALF = 1 << (GIVENS_FRAC - 1)
 R_W = OUT_R_W  # row j after a final group, and every word given out
+SINGULAR_ROW_NORM = 0.25  # of a row of the inverse of the input R, in codes
 
 
 def invsqrt(v):
@@ -336,6 +337,32 @@ def marks_error(reduced):
     """A group not made in a clean-up or in the final size reduction, or a saturated d, marks the context
     in error."""
     return bool(reduced["skipped"]) or bool(reduced["cleanup_skipped"]) or bool(reduced["d_saturated"])
+
+
+def singular(real_r, n):
+    """Whether the basis of the leading n dimensions of the reduction's input R counts as singular: a zero
+    diagonal, or a row of the inverse with a norm above SINGULAR_ROW_NORM.
+
+    The inverse is taken on the codes by back substitution, column by column and in the order of the
+    testbench's monitor, so both give the same verdict at the threshold.
+    """
+    r = [[float(v) for v in row[:n]] for row in np.asarray(real_r)[:n]]
+    if any(r[i][i] == 0.0 for i in range(n)):
+        return True
+    inverse = [[0.0] * n for _ in range(n)]
+    for j in range(n):
+        for i in range(n - 1, -1, -1):
+            total = 1.0 if i == j else 0.0
+            for k in range(i + 1, n):
+                total -= r[i][k] * inverse[k][j]
+            inverse[i][j] = total / r[i][i]
+    return any(sum(v * v for v in row) > SINGULAR_ROW_NORM * SINGULAR_ROW_NORM for row in inverse)
+
+
+def singular_excuse(singular_basis, reduced):
+    """Whether a singular basis excuses the size and Lovasz conditions: only when its context ends with
+    DEGENERATE or OVERFLOW."""
+    return bool(singular_basis) and bool(reduced["degenerate"] or reduced["overflow"])
 
 
 def identity(real):

@@ -1,11 +1,15 @@
 import numpy as np
 
-from .constants import MAX_LAYERS, MAX_LEVELS, MAX_PORTS, RECIP_FRAC, RECIP_W, R_FRAC
+from .constants import MAX_LAYERS, MAX_LEVELS, MAX_PORTS, RECIP_FRAC, RECIP_W, R_FRAC, T_W
 from .fixed import recip, sat
 from .pack import field, pack_words
 
 PREP_KIND = {"DIAG": 0, "RCOL": 1, "QROW": 2, "T": 3, "TINV": 4, "BOUNDS": 5}
 PREP_W = 512
+T_BEATS = MAX_LEVELS // 2
+BEATS_QR = 34
+BEATS_LLL = 2 * T_BEATS + BEATS_QR
+BEATS_LR = BEATS_LLL + 1
 Q_COLUMNS = 2 * MAX_PORTS
 
 
@@ -45,13 +49,17 @@ def real_form(qr_out):
 
 # PREP BEATS
 
+def matrix_words(matrix):
+    """Eight 512-bit words of a 16 x 16 integer matrix, rows 2b and 2b+1 in word b, 16 bits per entry.
+
+    The PREP_T and PREP_TINV beats and the T beats of the LLR load share this packing.
+    """
+    return [pack_words([int(matrix[2 * b + i][j]) for i in range(2) for j in range(MAX_LEVELS)], T_W)
+            for b in range(T_BEATS)]
+
+
 def _matrix_beats(kind, matrix):
-    """Four beats of a 16 x 16 integer matrix, rows 4b to 4b+3 in beat b, one byte per entry."""
-    beats = []
-    for b in range(4):
-        rows = [int(matrix[4 * b + i][j]) for i in range(4) for j in range(MAX_LEVELS)]
-        beats.append((kind, b, pack_words(rows, 8)))
-    return beats
+    return [(kind, b, word) for b, word in enumerate(matrix_words(matrix))]
 
 
 def qr_beats(real):
@@ -65,7 +73,7 @@ def qr_beats(real):
 
 
 def lll_beats(reduced):
-    """The 42 beats TINV 0-3, T 0-3 and the QR beats of a reduced context."""
+    """The 50 beats TINV 0-7, T 0-7 and the QR beats of a reduced context."""
     return _matrix_beats("TINV", reduced["tinv"]) + _matrix_beats("T", reduced["t"]) + qr_beats(reduced)
 
 
@@ -74,9 +82,9 @@ def bounds_beat(zmin, zmax):
 
 
 def lr_beats(reduced, zmin, zmax):
-    """The 43 beats out of the bounds unit: the reduction beats with BOUNDS after T 3."""
+    """The 51 beats out of the bounds unit: the reduction beats with BOUNDS after T 7."""
     beats = lll_beats(reduced)
-    return beats[:8] + [("BOUNDS", 0, bounds_beat(zmin, zmax))] + beats[8:]
+    return beats[:2 * T_BEATS] + [("BOUNDS", 0, bounds_beat(zmin, zmax))] + beats[2 * T_BEATS:]
 
 
 def status_word(reduced):

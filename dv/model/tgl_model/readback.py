@@ -4,7 +4,7 @@ from .constants import MAX_LEVELS, bits_per_symbol
 
 # CTX_ADDR
 FIELD_Q, FIELD_TREE, FIELD_LLR, FIELD_ROT, FIELD_TINV, FIELD_STATUS = 0, 1, 2, 3, 4, 5
-FIELD_WORDS = {FIELD_Q: 256, FIELD_TREE: 256, FIELD_LLR: 80, FIELD_ROT: 32, FIELD_TINV: 64, FIELD_STATUS: 1}
+FIELD_WORDS = {FIELD_Q: 256, FIELD_TREE: 256, FIELD_LLR: 144, FIELD_ROT: 32, FIELD_TINV: 128, FIELD_STATUS: 1}
 FIELD_STATE = 15
 LAST_WORD = 0xFFF
 STATES = {"FREE": 0, "BUSY": 1, "READY": 2}
@@ -32,13 +32,10 @@ def _byte(value):
     return int(value) & 0xFF
 
 
-def _matrix_bytes(matrix):
-    """Word 4i + b holds entries 4b to 4b+3 of row i, one byte each."""
-    words = []
-    for i in range(MAX_LEVELS):
-        for b in range(4):
-            words.append(sum(_byte(matrix[i][4 * b + m]) << (8 * m) for m in range(4)))
-    return words
+def _matrix_halves(matrix):
+    """Word 8i + b holds entries 2b and 2b+1 of row i, 16 bits each."""
+    return [_half(matrix[i][2 * b]) | (_half(matrix[i][2 * b + 1]) << 16)
+            for i in range(MAX_LEVELS) for b in range(MAX_LEVELS // 2)]
 
 
 # FIELDS
@@ -60,7 +57,7 @@ def perm_word(perm):
 
 
 def llr_words(perm, sigma2, inv_s2, t):
-    return [perm_word(perm), _half(sigma2), int(inv_s2) & 0xFFFFFF] + [0] * 13 + _matrix_bytes(t)
+    return [perm_word(perm), _half(sigma2), int(inv_s2) & 0xFFFFFF] + [0] * 13 + _matrix_halves(t)
 
 
 def rot_words(d, recips):
@@ -101,7 +98,7 @@ def image(ctx, lr=True):
               FIELD_TREE: tree_words(ctx["nr"], ctx["r2"], ctx["zmin"], ctx["zmax"]),
               FIELD_LLR: llr_words(ctx["perm"], ctx["sigma2"], ctx["inv_s2"], t),
               FIELD_ROT: rot_words(reduced["d"], reduced["recip"]),
-              FIELD_TINV: _matrix_bytes(tinv),
+              FIELD_TINV: _matrix_halves(tinv),
               FIELD_STATUS: [status_word(reduced) if lr else 0]}
     out = []
     for field, words in fields.items():
