@@ -96,20 +96,15 @@ TB_CASE_OF_status_wait := single_layer_qpsk
 tb_case_of = $(or $(TB_CASE_OF_$(1)),$(patsubst %_backpressure,%,$(1)))
 
 # PLUSARGS PER TEST
-# TB_PLUSARGS_NAME goes to test NAME on every build, in the soak and in the coverage runs. The tests below
-# build bases past the limits of the formats (the numerics note), which end with OVERFLOW and can break the
-# size or Lovasz condition. With +lll_word_limits the reduction checker and the monitor note and count those
+# TB_PLUSARGS_NAME goes to test NAME on every build, in the soak and in the coverage runs. A final group that
+# would take a word of R out of its range is not made, so its context ends with OVERFLOW and can break the size
+# condition with no excuse. With +lll_word_limits the reduction checker and the monitor note and count such
 # contexts instead of failing them, and unit_lll_strict keeps the failure visible. Every other test must meet
-# both conditions. The contexts past the limits, as the model reduces them:
-# * lll_cap and lll_wide_row: cap-heavy channels at a cap of 255 whose clean-up cannot make a group;
-# * lll_degenerate, lll_corner and rank_deficient: equal columns at sigma^2 = 0, where the QR leaves no exact
-#   zero, so the loop ends without DEGENERATE and a final group is not made;
-# * lll_swap_saturates: DFT channels on which a final or clean-up group is not made;
-# * ctx_readback and irq_errors: the model's overflow channel at sigma^2 = 0;
-# * lll_format_limit: a weak column nearly parallel to a strong one at sigma^2 above 0, whose final groups
-#   need a multiplier of 142, so both are dropped and the size condition is broken without an excuse.
-TB_WORD_LIMIT_TESTS := lll_cap lll_degenerate lll_swap_saturates lll_wide_row ctx_readback irq_errors lll_corner \
-  rank_deficient lll_format_limit
+# both conditions or be excused by CAP or by a singular basis that ends with DEGENERATE or OVERFLOW. The model
+# breaks a condition without an excuse on one test only:
+# * lll_swap_saturates: a DFT channel of 4 layers on 16 ports at sigma^2 code 16, whose final group 2 would
+#   take an entry of R past 20 bits, so the group is not made and the size condition stays broken.
+TB_WORD_LIMIT_TESTS := lll_swap_saturates
 $(foreach test,$(TB_WORD_LIMIT_TESTS),$(eval TB_PLUSARGS_$(test) += +lll_word_limits))
 
 # $(call tb_run,RESULT,BUILD,TEST)

@@ -1108,9 +1108,12 @@ class tb_env;
             "CTX_STATE", "CTX_WATCH", "CTX_REFERENCE", "CTX_RACE", "READBACK_REACH":
         begin
           readback.run(command, phase);
-          if (command.op == "CTX" && readback.check_conditions && lr_en && command.arg0[15:12] == 4'd5
-              && command.arg0[27:16] == '0)
-            readback.check_reduction(command.arg0, context_layers(command.arg0));
+          // The status word comes last in an image, so every word of T and Tinv has been read by then.
+          if (command.op == "CTX" && command.arg0[15:12] == 4'd5 && command.arg0[27:16] == '0) begin
+            if (readback.check_conditions && lr_en)
+              readback.check_reduction(command.arg0, context_layers(command.arg0));
+            else void'(readback.check_transform(command.arg0, context_layers(command.arg0)));
+          end
         end
         default: fail($sformatf("host command %s not known", command.op));
       endcase

@@ -71,6 +71,13 @@ package tb_pkg;
   // BEATS AND JOBS
   localparam int MATRIX_BEATS = 17;  // s_ch beats of one matrix
 
+  // REDUCED CONTEXTS
+  localparam longint TRANSFORM_MAX = 32767;  // T and Tinv entries, S15.0
+
+  // The reduction monitor's verdict on the basis last prepared in each context, by {bank, PRB}. tb_top copies
+  // it from the monitor, and the readback check, which never sees the QR's R, looks it up.
+  bit singular_verdict[int];
+
   typedef struct {
     int           phase;
     int           gap;  // idle cycles before the beat

@@ -2,7 +2,7 @@ module tb_prep_monitor
   import tgl_pkg::*;
 #(
     parameter bit ENABLE = 1'b1,
-    parameter bit BOUNDS_BEAT = 1'b1,  // a BOUNDS beat follows T 3 on prep_out
+    parameter bit BOUNDS_BEAT = 1'b1,  // a BOUNDS beat follows the last T beat on prep_out
     parameter int MAX_MESSAGES = 40,
     parameter int EXTENSION_W = MAX_LEVELS * MAX_LEVELS * 32  // Q2^T sigma I after the rotations, S11.20
 ) (
@@ -27,11 +27,13 @@ module tb_prep_monitor
   localparam real SIGMA_SCALE = 2.0 ** (-SIGMA_FRAC);
   localparam real TOLERANCE = 2.0 ** (-5);
   localparam real EXTENSION_SCALE = 2.0 ** (-20);
+  localparam real SINGULAR_ROW_NORM = 0.25;  // of a row of the inverse of the QR's R, in codes
 
   typedef struct packed {
-    logic [MAX_LEVELS-1:0] r_nonzero;
-    logic [MAX_LEVELS-1:0] q_nonzero;
-    logic                  r_saturated;
+    logic [MAX_LEVELS-1:0][MAX_LEVELS-1:0][DATA_W-1:0] r;  // r[i][l], the QR's R as it enters
+    logic [MAX_LEVELS-1:0]                             r_nonzero;
+    logic [MAX_LEVELS-1:0]                             q_nonzero;
+    logic                                              r_saturated;
   } input_rows_t;
 
   int                                matrices_seen;
@@ -41,6 +43,8 @@ module tb_prep_monitor
   int                                exact_checked;
   int                                gram_checked;
   int                                noted;            // contexts noted past the format limits
+  int                                singular_seen;
+  int                                singular_excused; // singular with DEGENERATE or OVERFLOW
   bit                                word_limits;      // +lll_word_limits
 
   // MATRICES INTO THE QR
@@ -67,6 +71,13 @@ module tb_prep_monitor
   lll_status_t                       status_first;
   logic                              context_bad;
 
+  // SINGULAR VERDICTS
+  // The readback check never sees the QR's R, so the testbench takes the verdict of each context from here. It
+  // is valid for one cycle, with the context just checked.
+  logic                              verdict_valid;
+  logic              [     PRB_W:0]  verdict_context;  // {bank, PRB}
+  logic                              verdict_singular;
+
   initial begin
     checked = 0;
     failed = 0;
@@ -77,6 +88,11 @@ module tb_prep_monitor
     exact_checked = 0;
     gram_checked = 0;
     noted = 0;
+    singular_seen = 0;
+    singular_excused = 0;
+    verdict_valid = 1'b0;
+    verdict_context = '0;
+    verdict_singular = 1'b0;
     word_limits = $test$plusargs("lll_word_limits");
     beat = 0;
     in_rows = '0;
@@ -100,18 +116,18 @@ module tb_prep_monitor
                                         output int index);
     int position;
     position = number;
-    if (position < 4) begin
+    if (position < PREP_T_BEATS) begin
       kind  = PREP_TINV;
       index = position;
       return;
     end
-    position -= 4;
-    if (position < 4) begin
+    position -= PREP_T_BEATS;
+    if (position < PREP_T_BEATS) begin
       kind  = PREP_T;
       index = position;
       return;
     end
-    position -= 4;
+    position -= PREP_T_BEATS;
     if (BOUNDS_BEAT) begin
       if (position == 0) begin
         kind  = PREP_BOUNDS;
@@ -160,12 +176,12 @@ module tb_prep_monitor
 
     case (prep_out.kind)
       PREP_TINV, PREP_T: begin
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < 2; i++) begin
           for (int j = 0; j < MAX_LEVELS; j++) begin
             int value;
-            value = int'($signed(prep_out.data[128*i+8*j+:8]));
-            if (prep_out.kind == PREP_T) t_out[4*prep_out.index+i][j] = value;
-            else tinv_out[4*prep_out.index+i][j] = value;
+            value = int'($signed(prep_out.data[256*i+T_W*j+:T_W]));
+            if (prep_out.kind == PREP_T) t_out[2*prep_out.index+i][j] = value;
+            else tinv_out[2*prep_out.index+i][j] = value;
           end
         end
       end
@@ -192,6 +208,7 @@ module tb_prep_monitor
       for (int i = 0; i < MAX_LEVELS; i++) begin
         logic signed [DATA_W-1:0] value;
         value = $signed(prep_in.data[16*i+:16]);
+        in_rows.r[i][prep_in.index] = value;
         if (value != 0) in_rows.r_nonzero[i] = 1'b1;
         if (value == 16'sh7fff || value == 16'sh8000) in_rows.r_saturated = 1'b1;
       end
@@ -210,19 +227,33 @@ module tb_prep_monitor
   task automatic check_integers(input int n, input mod_e modulation, input int cap);
     int low;
     int high;
+    int mismatches;
+    string first_mismatch;
 
     for (int i = 0; i < MAX_LEVELS; i++) begin
       for (int j = 0; j < MAX_LEVELS; j++) begin
-        int product;
         if (t_out[i][j] < -T_MAX || t_out[i][j] > T_MAX || tinv_out[i][j] < -T_MAX || tinv_out[i][j] > T_MAX)
-          report($sformatf("T or Tinv entry [%0d][%0d] outside [-127, 127]", i, j));
+          report($sformatf("T[%0d][%0d] = %0d or Tinv = %0d outside [-%0d, %0d]", i, j, t_out[i][j],
+                           tinv_out[i][j], T_MAX, T_MAX));
         if ((i >= n || j >= n) && (t_out[i][j] != int'(i == j) || tinv_out[i][j] != int'(i == j)))
           report($sformatf("T or Tinv [%0d][%0d] is not the identity beyond level %0d", i, j, n));
-        product = 0;
-        for (int m = 0; m < MAX_LEVELS; m++) product += t_out[i][m] * tinv_out[m][j];
-        if (product != int'(i == j)) report($sformatf("(T Tinv)[%0d][%0d] = %0d", i, j, product));
       end
     end
+
+    mismatches = 0;
+    for (int i = 0; i < MAX_LEVELS; i++) begin
+      for (int j = 0; j < MAX_LEVELS; j++) begin
+        longint product;
+        product = 0;
+        for (int m = 0; m < MAX_LEVELS; m++) product += longint'(t_out[i][m]) * tinv_out[m][j];
+        if (product != longint'(i == j)) begin
+          if (mismatches == 0) first_mismatch = $sformatf("(T Tinv)[%0d][%0d] = %0d", i, j, product);
+          mismatches++;
+        end
+      end
+    end
+    if (mismatches != 0)
+      report($sformatf("T Tinv differs from I in %0d entries, first %s", mismatches, first_mismatch));
 
     // Bounds from the rows of Tinv, clamped to the range of the lattice integers
     for (int l = 0; l < MAX_LEVELS; l++) begin
@@ -240,8 +271,8 @@ module tb_prep_monitor
             modulation
         )));
       end
-      if (low < -T_MAX) low = -T_MAX;
-      if (high > T_MAX) high = T_MAX;
+      if (low < -Z_MAX) low = -Z_MAX;
+      if (high > Z_MAX) high = Z_MAX;
       if (l >= n) begin
         low  = int'(omega_min(modulation));
         high = int'(omega_max(modulation));
@@ -265,16 +296,42 @@ module tb_prep_monitor
       report($sformatf("CAP with %0d swaps and a cap of %0d", status_first.swaps, cap));
   endtask
 
+  // SINGULAR BASIS
+  // A zero diagonal entry of the QR's R in the leading n dimensions, or a row of its inverse, taken on the codes
+  // by back substitution, with a norm above 1/4. The verdict depends on R alone, whatever sigma^2.
+  function automatic bit singular_basis(input int n, input input_rows_t rows);
+    real inverse[MAX_LEVELS][MAX_LEVELS];
+
+    for (int i = 0; i < n; i++) if (rows.r[i][i] == '0) return 1'b1;
+
+    for (int j = 0; j < n; j++) begin
+      for (int i = n - 1; i >= 0; i--) begin
+        real sum;
+        sum = (i == j) ? 1.0 : 0.0;
+        for (int k = i + 1; k < n; k++) sum -= real'($signed(rows.r[i][k])) * inverse[k][j];
+        inverse[i][j] = sum / real'($signed(rows.r[i][i]));
+      end
+    end
+
+    for (int i = 0; i < n; i++) begin
+      real norm2;
+      norm2 = 0.0;
+      for (int j = 0; j < n; j++) norm2 += inverse[i][j] * inverse[i][j];
+      if (norm2 > SINGULAR_ROW_NORM * SINGULAR_ROW_NORM) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // REDUCTION CONDITIONS
-  // CAP excuses the Lovasz condition, and the size condition only when a final group was not made, which the
-  // context shows as OVERFLOW with CAP. A d saturated under CAP shows the same way and is excused with it.
-  // With sigma^2 = 0 the basis can be singular, and DEGENERATE or OVERFLOW then excuses both. Above 0,
-  // OVERFLOW alone excuses nothing.
-  task automatic check_reduction(input int n);
+  // A singular basis excuses both when its context ends with DEGENERATE or OVERFLOW, and a singular basis with
+  // neither must meet both. CAP excuses the Lovasz condition, and the size condition only when a final group
+  // was not made, which the context shows as OVERFLOW with CAP. A d saturated under CAP shows the same way and
+  // is excused with it. DEGENERATE and OVERFLOW excuse nothing by themselves.
+  task automatic check_reduction(input int n, input bit singular);
     string size_breaks[$];
     string lovasz_breaks[$];
-    bit    singular;
     bit    group_dropped;
+    bit    excused;
 
     for (int i = 0; i < MAX_LEVELS; i++) begin
       if (r_out[i][i] < 0) report($sformatf("R[%0d][%0d] = %0d is negative", i, i, r_out[i][i]));
@@ -284,9 +341,12 @@ module tb_prep_monitor
       end
     end
 
-    singular = (status_first.degenerate || status_first.overflow) && hdr_first.sigma2 == 0;
     group_dropped = status_first.cap_reached && status_first.overflow;
-    if (singular) return;
+    excused = singular && (status_first.degenerate || status_first.overflow);
+    if (excused) begin
+      singular_excused++;
+      return;
+    end
     for (int j = 0; j < n && !group_dropped; j++) begin
       for (int k = j + 1; k < n; k++) begin
         real limit;
@@ -316,8 +376,8 @@ module tb_prep_monitor
       end
     end
 
-    // A basis beyond the limits of the formats (the numerics note) ends with OVERFLOW and can break the
-    // conditions. Under +lll_word_limits its context is noted and counted instead of failed.
+    // A group refused for a word of R ends with OVERFLOW and can break the size condition. Under
+    // +lll_word_limits its context is noted and counted instead of failed.
     if (word_limits && status_first.overflow) begin
       if (size_breaks.size() != 0)
         $display("tb_prep_monitor: %s: size condition broken, noted past the format limits (+lll_word_limits)",
@@ -481,6 +541,7 @@ module tb_prep_monitor
 
   task automatic check_context();
     int n;
+    bit singular;
     input_rows_t rows_in;
     mat_hdr_t mat_hdr;
     logic [MAX_PORTS*ROW_W-1:0] rows;
@@ -491,16 +552,23 @@ module tb_prep_monitor
       n = MAX_LEVELS;
     end
     check_integers(n, hdr_first.modulation, int'(hdr_first.swap_cap));
-    check_reduction(n);
 
     if (in_queue.size() == 0 || mat_queue.size() == 0) begin
       report("no matrix or QR context seen for this context");
+      check_reduction(n, 1'b0);
     end else begin
       rows_in = in_queue.pop_front();
       rows = mat_queue.pop_front();
       mat_hdr = mat_hdr_queue.pop_front();
-      // A group that was not made and a saturated d add the error mark, and both set OVERFLOW. Under CAP the
-      // loop cannot end with OVERFLOW, so OVERFLOW with CAP must come with the mark.
+      singular = singular_basis(n, rows_in);
+      if (singular) singular_seen++;
+      verdict_valid = 1'b1;
+      verdict_context = {hdr_first.bank, hdr_first.prb};
+      verdict_singular = singular;
+      check_reduction(n, singular);
+
+      // A dropped group and a saturated d add the error mark, and each sets OVERFLOW. Under CAP the loop cannot
+      // end with OVERFLOW, so OVERFLOW with CAP must come with the mark.
       if (mat_hdr.error && !hdr_first.error) report("error mark of the sorted matrix lost");
       if (!mat_hdr.error && hdr_first.error && !status_first.overflow)
         report("error mark without OVERFLOW");
@@ -524,6 +592,7 @@ module tb_prep_monitor
   // A build without the reduction passes the QR beats on unchanged, so there is nothing to check.
   if (ENABLE) begin : g_monitor
     always @(posedge clk) begin
+      verdict_valid = 1'b0;
       if (!rst_n || dp_reset) begin
         if (beat != 0 || in_queue.size() != 0 || mat_queue.size() != 0) resets_seen++;
         beat = 0;
@@ -561,6 +630,8 @@ module tb_prep_monitor
       $display(
           "tb_prep_monitor: R = Q^T Hbar T on %0d contexts, R^T R on %0d, neither on %0d (OVERFLOW or saturated)",
           exact_checked, gram_checked, numeric_skipped);
+      $display("tb_prep_monitor: %0d singular bases, %0d of them excused by DEGENERATE or OVERFLOW", singular_seen,
+               singular_excused);
       if (word_limits)
         $display("tb_prep_monitor: %0d contexts noted with a broken condition under OVERFLOW (+lll_word_limits)",
                  noted);

@@ -143,9 +143,12 @@ class tb_readback;
   localparam longint RMax = 32767;
   bit check_conditions;  // check the conditions on every imaged context of a build with the reduction
   bit overflow_allowed = 1;  // with 0, OVERFLOW in the status word of an imaged context fails
+  bit cap_allowed = 1;  // with 0, CAP fails
+  bit singular_allowed = 1;  // with 0, a context that counts as singular fails
   longint diagonal_low[longint];  // by recip value, the least and greatest code that gives it
   longint diagonal_high[longint];
   int contexts_conditioned;
+  int contexts_transformed;  // imaged contexts with T Tinv checked
 
   // recip() of the numerics note, Shared arithmetic
   static function automatic longint recip(longint value, int frac_in, int frac_out, int width);
@@ -193,6 +196,57 @@ class tb_readback;
     return (numerator >= 0) ? (numerator + denominator - 1) / denominator : -((-numerator) / denominator);
   endfunction
 
+  // T AND T^-1 FROM THE READBACK
+  // Field 2 word 16 + 8i + b holds T[i][2b] and T[i][2b+1], and field 4 word 8i + b the same of Tinv. Both stay
+  // within [-TRANSFORM_MAX, TRANSFORM_MAX], are the identity past the job's levels and give T Tinv = I exactly.
+  function automatic bit check_transform(logic [31:0] base, int layers);
+    int n = 2 * layers;
+    longint t[16][16];
+    longint tinv[16][16];
+    logic [31:0] status;
+    logic [31:0] word;
+    int failures = 0;
+
+    base = base & 32'h0000_03FF;
+    if (!word_read(base | (32'(5) << 12), status)) return 0;
+    for (int i = 0; i < 16; i++)
+      for (int b = 0; b < 8; b++) begin
+        if (!word_read(base | (32'(2) << 12) | (32'(16 + 8 * i + b) << 16), word)) return 0;
+        t[i][2*b] = longint'($signed(word[15:0]));
+        t[i][2*b+1] = longint'($signed(word[31:16]));
+        if (!word_read(base | (32'(4) << 12) | (32'(8 * i + b) << 16), word)) return 0;
+        tinv[i][2*b] = longint'($signed(word[15:0]));
+        tinv[i][2*b+1] = longint'($signed(word[31:16]));
+      end
+
+    for (int i = 0; i < 16; i++)
+      for (int j = 0; j < 16; j++) begin
+        if (t[i][j] < -TRANSFORM_MAX || tinv[i][j] < -TRANSFORM_MAX) begin
+          failures++;
+          fail($sformatf("readback: %s T[%0d][%0d] = %0d or Tinv = %0d outside [-%0d, %0d]", context_name(base), i,
+                         j, t[i][j], tinv[i][j], TRANSFORM_MAX, TRANSFORM_MAX));
+        end
+        if ((i >= n || j >= n) && (t[i][j] != longint'(i == j) || tinv[i][j] != longint'(i == j))) begin
+          failures++;
+          fail($sformatf("readback: %s T[%0d][%0d] = %0d and Tinv = %0d past level %0d, expected the identity",
+                         context_name(base), i, j, t[i][j], tinv[i][j], n));
+        end
+      end
+
+    for (int i = 0; i < 16; i++)
+      for (int j = 0; j < 16; j++) begin
+        longint product = 0;
+        for (int m = 0; m < 16; m++) product += t[i][m] * tinv[m][j];
+        if (product != longint'(i == j)) begin
+          failures++;
+          fail($sformatf("readback: %s (T Tinv)[%0d][%0d] = %0d, status 0x%03h", context_name(base), i, j, product,
+                         status[10:0]));
+        end
+      end
+    contexts_transformed++;
+    return failures == 0;
+  endfunction
+
   function automatic void check_reduction(logic [31:0] base, int layers);
     int n = 2 * layers;
     logic [31:0] status;
@@ -203,6 +257,8 @@ class tb_readback;
     bit cap;
     bit group_dropped;  // CAP with OVERFLOW
     bit singular;
+    bit excused;  // singular with DEGENERATE or OVERFLOW
+    bit transform_ok;
     int failures = 0;
 
     base = base & 32'h0000_03FF;
@@ -211,14 +267,24 @@ class tb_readback;
     cap = status[8];
     if (!overflow_allowed && status[9])
       fail($sformatf("readback: %s reads OVERFLOW in its status 0x%03h", context_name(base), status[10:0]));
+    if (!cap_allowed && cap)
+      fail($sformatf("readback: %s reads CAP in its status 0x%03h", context_name(base), status[10:0]));
+    transform_ok = check_transform(base, layers);
     if (diagonal_low.size() == 0) build_recip_table();
 
     // EXEMPTIONS
-    // CAP excuses the Lovasz condition. With OVERFLOW as well it also excuses the size condition, because a
-    // final group that was not made shows only that way. A saturated d under CAP reads the same, so its size
-    // condition goes unchecked here. With sigma^2 = 0 (field 2, word 1) DEGENERATE or OVERFLOW excuses both.
-    if (!word_read(base | (32'(2) << 12) | (32'(1) << 16), word)) return;
-    singular = (status[10] || status[9]) && word[15:0] == '0;
+    // A singular basis excuses both conditions when the status reads DEGENERATE or OVERFLOW. CAP excuses the
+    // Lovasz condition, and with OVERFLOW as well the size condition, because a final group that was not made
+    // shows only that way. A d saturated under CAP reads the same, so its size condition goes unchecked here.
+    // The verdict comes from the reduction monitor, which judges the QR's R on its way into the reduction.
+    if (!singular_verdict.exists(int'(base[9:0]))) begin
+      fail($sformatf("readback: %s has no singular verdict from the reduction monitor", context_name(base)));
+      return;
+    end
+    singular = singular_verdict[int'(base[9:0])];
+    if (!singular_allowed && singular)
+      fail($sformatf("readback: %s counts as singular, which this test does not allow", context_name(base)));
+    excused = singular && (status[10] || status[9]);
     group_dropped = cap && status[9];
 
     // DIAGONAL
@@ -268,7 +334,7 @@ class tb_readback;
     if (failures != 0) return;
 
     // SIZE
-    if (!singular && !group_dropped)
+    if (!excused && !group_dropped)
       for (int j = 0; j < n; j++) begin
         for (int k = j + 1; k < n; k++) begin
           longint least = (low[j][k] > 0) ? low[j][k] : (high[j][k] < 0) ? -high[j][k] : 0;
@@ -283,7 +349,7 @@ class tb_readback;
       end
 
     // LOVASZ
-    if (!cap && !singular)
+    if (!cap && !excused)
       for (int k = 1; k < n; k++) begin
         longint b = low[k-1][k-1];
         longint a = (-low[k-1][k] > high[k-1][k]) ? -low[k-1][k] : high[k-1][k];
@@ -296,8 +362,9 @@ class tb_readback;
         end
       end
     contexts_conditioned++;
-    note($sformatf("readback: %s, %0d levels, status 0x%03h, size and Lovasz checked on R from the readback with %0d failures",
-                   context_name(base), n, status[10:0], failures));
+    note($sformatf({"readback: %s, %0d levels, status 0x%03h, singular %0b, T Tinv, size and Lovasz checked on the ",
+                    "readback with %0d failures"}, context_name(base), n, status[10:0], singular,
+                   failures + int'(!transform_ok)));
   endfunction
 
   // LLR AND TREE WORD RE-READS
@@ -624,6 +691,7 @@ class tb_readback;
     $display("FIGURE readback_latency_mean_cycles=%.2f", real'(latency_sum) / real'(reads));
     if (races > 0) $display("FIGURE readback_races=%0d same_cycle=%0d", races, races_same_cycle);
     if (check_conditions) $display("FIGURE readback_contexts_conditioned=%0d", contexts_conditioned);
+    if (contexts_transformed > 0) $display("FIGURE readback_contexts_transformed=%0d", contexts_transformed);
     foreach (latency_histogram[cycles])
       note($sformatf("readback: %0d reads took %0d cycles", latency_histogram[cycles], cycles));
   endfunction

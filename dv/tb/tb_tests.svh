@@ -52,6 +52,7 @@ class tb_tests;
       "lll_equal_columns", "lll_loop_row", "lll_strong_pair", "lll_capped_group", "lll_wide_row_codes",
           "lll_one_cleanup", "lll_d_saturated":
         lll_directed(name);
+      "lll_format_limit", "lll_correlated_three", "lll_full_rank_zero": lll_full_rank(name);
       "hard_reset_sweep": hard_reset_sweep();
       "reset_first_cycle": script("reset_first_cycle");
       "status_edges": status_edges();
@@ -105,6 +106,16 @@ class tb_tests;
     if (env.readback.contexts_conditioned != env.tcase.pushes.size())
       fail($sformatf("conditions checked on %0d contexts of %0d jobs", env.readback.contexts_conditioned,
                      env.tcase.pushes.size()));
+  endtask
+
+  // FULL-RANK REDUCTION CHANNELS
+  // As lll_directed, but the basis must not count as singular and the status must read neither CAP nor
+  // OVERFLOW, whatever the model expects, so both conditions hold without an excuse.
+  task automatic lll_full_rank(string name);
+    env.readback.overflow_allowed = 0;
+    env.readback.cap_allowed = 0;
+    env.readback.singular_allowed = 0;
+    lll_directed(name);
   endtask
 
   // Every phase must hold a single job whose matrices follow each other without framing errors.

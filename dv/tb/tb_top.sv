@@ -89,6 +89,13 @@ module tb_top;
     .failed()
   );
 
+  // SINGULAR VERDICTS
+  // Taken at the falling edge, after the monitor has set them at the rising one.
+  always @(negedge clk) begin
+    if (dut.u_prep_monitor.verdict_valid)
+      singular_verdict[int'(dut.u_prep_monitor.verdict_context)] = dut.u_prep_monitor.verdict_singular;
+  end
+
   // CONTEXT PREPARATION TIME
   tb_prep_timer #(
     .LIMIT(TARGET_CTX_PREP)
