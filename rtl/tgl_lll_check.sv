@@ -36,6 +36,7 @@ module tgl_lll_check
     input logic        [ENGINES-1:0]                  final_done,
     input logic        [ENGINES-1:0][    COUNT_W-1:0] engine_n,
     input logic        [ENGINES-1:0]                  final_overflow,
+    input logic                                       final_tinv_over,
     input final_mat_t  [ENGINES-1:0]                  final_r,          // final reduction's R
     input logic        [ENGINES-1:0]                  loop_resolve,     // loop stage 5 valid
     input logic        [ENGINES-1:0]                  loop_stage4,
@@ -68,13 +69,22 @@ module tgl_lll_check
     input logic        [ENGINES-1:0][      DIM_W-1:0] swap_k,
     input word_t       [ENGINES-1:0]                  swap_cg,
     input word_t       [ENGINES-1:0]                  swap_sg,
-    input rvec_t       [ENGINES-1:0]                  engine_d
+    input rvec_t       [ENGINES-1:0]                  engine_d,
+    input logic        [ENGINES-1:0][      DIM_W-1:0] reduce_k,
+    input tvec_t       [ENGINES-1:0]                  reduce_t_col,
+    input tvec_t       [ENGINES-1:0]                  reduce_tinv_row,
+    input tmat_t       [ENGINES-1:0]                  engine_t,
+    input tmat_t       [ENGINES-1:0]                  engine_tinv,
+    input tmat_t                                      group_t,
+    input tvec_t                                      group_tinv_row
 );
 
   localparam int LEVELS = MAX_LEVELS;
   localparam int IN_FLIGHT = 4;  // two engines, one of them refilling, and the output register
   localparam int ORDER_W = $clog2(IN_FLIGHT);
-  localparam int T_BYTES = PREP_W / T_W;
+  localparam int T_ENTRIES = PREP_W / T_W;
+  localparam int T_BEAT_ROWS = PREP_W / (LEVELS * T_W);
+  localparam int SINGULAR_NORM2 = 16;  // a row of R^-1 with a squared norm above 1/16
   localparam int RECIP_LATENCY = 6;  // swap to its reciprocals, which the loop forwards a cycle early
   localparam int GROUP_CYCLES = 4;
 
@@ -224,6 +234,100 @@ module tgl_lll_check
     else $error("engine %0d R leaves 16 bits at the end of a run that made every group", engine);
   end
 
+  // T^-1 UPDATES
+  // The multiplier of each column that an update changes is read back from its T column, and the row
+  // of T^-1 that the update writes must then be the exact sum, within [-T_MAX, T_MAX]. A loop update
+  // writes column k of T and row k-1 of T^-1, a group the columns above j and row j.
+  function automatic tmat_t with_column(input tmat_t t, input int col, input tvec_t column);
+    tmat_t result;
+    result = t;
+    for (int row = 0; row < LEVELS; row++) result[row][col] = column[row];
+    return result;
+  endfunction
+
+  function automatic logic tinv_update_bad(input tmat_t t_old, input tmat_t tinv_old,
+                                           input tmat_t t_new, input tvec_t tinv_row, input int j,
+                                           input int first, input int last);
+    longint mu[LEVELS];
+    longint exact;
+    logic found;
+    logic bad;
+
+    bad = 1'b0;
+    for (int k = 0; k < LEVELS; k++) mu[k] = 0;
+    for (int k = first; k < last; k++) begin
+      found = 1'b0;
+      for (int i = 0; i < LEVELS; i++) begin
+        if (!found && t_old[i][j] != '0) begin
+          mu[k] = (longint'(t_old[i][k]) - longint'(t_new[i][k])) / longint'(t_old[i][j]);
+          found = 1'b1;
+        end
+      end
+      for (int i = 0; i < LEVELS; i++) begin
+        if (longint'(t_new[i][k]) != longint'(t_old[i][k]) - mu[k] * longint'(t_old[i][j]))
+          bad = 1'b1;
+      end
+    end
+    for (int m = 0; m < LEVELS; m++) begin
+      exact = longint'(tinv_old[j][m]);
+      for (int k = first; k < last; k++) exact += mu[k] * longint'(tinv_old[k][m]);
+      if (longint'(tinv_row[m]) != exact) bad = 1'b1;
+      if (exact > longint'(T_MAX) || exact < -longint'(T_MAX)) bad = 1'b1;
+    end
+    return bad;
+  endfunction
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_tinv
+    logic loop_bad;
+    logic group_bad;
+
+    always_comb begin
+      loop_bad  = 1'b0;
+      group_bad = 1'b0;
+      if (reduce_we[engine]) begin
+        loop_bad = tinv_update_bad(
+          engine_t[engine],
+          engine_tinv[engine],
+          with_column(
+            engine_t[engine], int'(reduce_k[engine]), reduce_t_col[engine]
+          ),
+          reduce_tinv_row[engine],
+          int'(reduce_k[engine]) - 1,
+          int'(reduce_k[engine]),
+          int'(reduce_k[engine]) + 1
+        );
+      end
+      if (group_we[engine]) begin
+        group_bad = tinv_update_bad(
+          engine_t[engine],
+          engine_tinv[engine],
+          group_t,
+          group_tinv_row,
+          int'(group_j),
+          int'(group_j) + 1,
+          int'(engine_n[engine])
+        );
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (reset) reduce_we[engine] |-> !loop_bad)
+    else
+      $error(
+          "engine %0d loop update at k = %0d is not T^-1 row %0d plus mu times row k, in range",
+          engine,
+          reduce_k[engine],
+          int'(reduce_k[engine]) - 1
+      );
+
+    assert property (@(posedge clk) disable iff (reset) group_we[engine] |-> !group_bad)
+    else
+      $error(
+          "engine %0d group %0d does not write T^-1 row j plus its mu times the rows below, in range",
+          engine,
+          group_j
+      );
+  end
+
   // The shared final size reduction commits one group at a time.
   assert property (@(posedge clk) disable iff (reset) $onehot0(group_we))
   else $error("final size reduction committed groups of both engines in one cycle");
@@ -267,15 +371,15 @@ module tgl_lll_check
   endfunction
 
   function automatic prep_kind_e out_kind_of(input int beat);
-    if (beat < 4) return PREP_TINV;
-    if (beat < 8) return PREP_T;
-    return in_kind_of(beat - 8);
+    if (beat < PREP_T_BEATS) return PREP_TINV;
+    if (beat < 2 * PREP_T_BEATS) return PREP_T;
+    return in_kind_of(beat - 2 * PREP_T_BEATS);
   endfunction
 
   function automatic int out_index_of(input int beat);
-    if (beat < 4) return beat;
-    if (beat < 8) return beat - 4;
-    return in_index_of(beat - 8);
+    if (beat < PREP_T_BEATS) return beat;
+    if (beat < 2 * PREP_T_BEATS) return beat - PREP_T_BEATS;
+    return in_index_of(beat - 2 * PREP_T_BEATS);
   endfunction
 
   assert property (@(posedge clk) disable iff (reset) in_valid |-> in_kind == in_kind_of(
@@ -347,11 +451,53 @@ module tgl_lll_check
       out_valid == engine_valid[out_turn] && out_ready == engine_ready[out_turn])
   else $error("reduction output handshake is not that of the engine in turn");
 
+  // SINGULAR BASES
+  // A basis counts as singular when a diagonal entry of the input R is 0 or a row of its inverse, taken
+  // in codes, has a norm above 1/4, whatever sigma^2. The inverse is found by back substitution.
+  logic signed [DATA_W-1:0] r_in[LEVELS][LEVELS];  // [row][column]
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready && in_kind == PREP_RCOL) begin
+      for (int row = 0; row < LEVELS; row++) r_in[row][in_index] <= in_data[DATA_W*row+:DATA_W];
+    end
+  end
+
+  function automatic logic singular_basis(input int n);
+    real inverse[LEVELS][LEVELS];
+    real sum;
+
+    for (int row = 0; row < n; row++) begin
+      if (r_in[row][row] == '0) return 1'b1;
+    end
+    for (int col = 0; col < n; col++) begin
+      for (int row = n - 1; row >= 0; row--) begin
+        sum = row == col ? 1.0 : 0.0;
+        for (int m = row + 1; m < n; m++) sum -= real'(r_in[row][m]) * inverse[m][col];
+        inverse[row][col] = sum / real'(r_in[row][row]);
+      end
+    end
+    for (int row = 0; row < n; row++) begin
+      sum = 0.0;
+      for (int col = 0; col < n; col++) sum += inverse[row][col] * inverse[row][col];
+      if (sum * SINGULAR_NORM2 > 1.0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // 6 (n - 1) + 20 C + 48 + U (4 (n - 1) + 25) with U = max(1, ceil(C / 16)) clean-ups
+  function automatic int latency_bound(input int n, input int cap);
+    int cleanups;
+    cleanups = cap <= CLEANUP_SWAPS ? 1 : (cap + CLEANUP_SWAPS - 1) / CLEANUP_SWAPS;
+    return 6 * (n - 1) + 20 * cap + 48 + cleanups * (4 * (n - 1) + 25);
+  endfunction
+
   // CONTEXT ORDER
   // Each context leaves with the header it came with, in arrival order.
   mat_hdr_t order_hdr[IN_FLIGHT];
   longint order_first[IN_FLIGHT];
   longint order_last[IN_FLIGHT];
+  logic order_singular[IN_FLIGHT];
+  int order_bound[IN_FLIGHT];
   logic [ORDER_W-1:0] order_head;
   logic [ORDER_W-1:0] order_tail;
   int order_count;
@@ -359,31 +505,35 @@ module tgl_lll_check
   longint first_in_cycle;
   longint last_stall;
   longint popped_first;  // first input beat of the context that left last
-  longint last_long_exit;  // a context with a cap above 16 left
+  longint previous_out_last;  // last beat of the context that left last
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      order_head     <= '0;
-      order_tail     <= '0;
-      order_count    <= 0;
-      cycle          <= 0;
-      last_stall     <= -1;
-      popped_first   <= 0;
-      last_long_exit <= -1;
+      order_head        <= '0;
+      order_tail        <= '0;
+      order_count       <= 0;
+      cycle             <= 0;
+      last_stall        <= -1;
+      popped_first      <= 0;
+      previous_out_last <= -longint'(LLL_LAT_MAX);
     end else begin
       cycle <= cycle + 1;
       if (out_valid && !out_ready) last_stall <= cycle;
       if (in_valid && in_ready && in_beat == 0) first_in_cycle <= cycle;
       if (in_valid && in_ready && in_last) begin
-        order_hdr[order_tail]   <= in_hdr;
+        order_hdr[order_tail] <= in_hdr;
         order_first[order_tail] <= in_beat == 0 ? cycle : first_in_cycle;
-        order_last[order_tail]  <= cycle;
-        order_tail              <= order_tail + 1'b1;
+        order_last[order_tail] <= cycle;
+        order_singular[order_tail] <= singular_basis(levels_of(int'(in_hdr.layers)));
+        order_bound[order_tail] <= latency_bound(
+            levels_of(int'(in_hdr.layers)), int'(in_hdr.swap_cap)
+        );
+        order_tail <= order_tail + 1'b1;
       end
       if (out_valid && out_ready && out_last) begin
-        order_head   <= order_head + 1'b1;
+        order_head <= order_head + 1'b1;
         popped_first <= order_first[order_head];
-        if (out_hdr.swap_cap > CAP_W'(DEFAULT_SWAP_CAP)) last_long_exit <= cycle;
+        previous_out_last <= cycle;
       end
       order_count <= order_count + int'(in_valid && in_ready && in_last) - int'(out_valid && out_ready && out_last);
     end
@@ -468,8 +618,8 @@ module tgl_lll_check
 
   // RESULT RANGES
   function automatic logic t_in_range(input logic [PREP_W-1:0] data);
-    for (int entry = 0; entry < T_BYTES; entry++) begin
-      if (data[T_W*entry+:T_W] == 8'h80) return 1'b0;
+    for (int entry = 0; entry < T_ENTRIES; entry++) begin
+      if (int'($signed(data[T_W*entry+:T_W])) < -T_MAX) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -486,7 +636,7 @@ module tgl_lll_check
       out_valid && (out_kind == PREP_T || out_kind == PREP_TINV) |-> t_in_range(
       out_data
   ))
-  else $error("T or Tinv entry outside [-127, 127] in beat %0d", out_beat);
+  else $error("T or Tinv entry outside [-%0d, %0d] in beat %0d", T_MAX, T_MAX, out_beat);
 
   assert property (@(posedge clk) disable iff (reset) out_valid && out_kind == PREP_RCOL |-> rcol_ok(
       out_data, int'(out_index)
@@ -499,11 +649,67 @@ module tgl_lll_check
       (!out_status.cap_reached || out_status.swaps == out_hdr.swap_cap))
   else $error("status swaps %0d against cap %0d", out_status.swaps, out_hdr.swap_cap);
 
+  // T TIMES T^-1
+  // T Tinv = I holds exactly on every context, and both are the identity beyond n.
+  int t_out[LEVELS][LEVELS];
+  int tinv_out[LEVELS][LEVELS];
+
+  always_ff @(posedge clk) begin
+    if (out_valid && out_ready && (out_kind == PREP_T || out_kind == PREP_TINV)) begin
+      for (int part = 0; part < T_BEAT_ROWS; part++) begin
+        for (int col = 0; col < LEVELS; col++) begin
+          if (out_kind == PREP_T) begin
+            t_out[T_BEAT_ROWS*int'(out_index)+part][col] <=
+                int'($signed(out_data[LEVELS*T_W*part+T_W*col+:T_W]));
+          end else begin
+            tinv_out[T_BEAT_ROWS*int'(out_index)+part][col] <=
+                int'($signed(out_data[LEVELS*T_W*part+T_W*col+:T_W]));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic identity_beyond(input int n);
+    for (int row = 0; row < LEVELS; row++) begin
+      for (int col = 0; col < LEVELS; col++) begin
+        if ((row >= n || col >= n) &&
+            (t_out[row][col] != int'(row == col) || tinv_out[row][col] != int'(row == col)))
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic inverse_holds();
+    longint product;
+    for (int row = 0; row < LEVELS; row++) begin
+      for (int col = 0; col < LEVELS; col++) begin
+        product = 0;
+        for (int m = 0; m < LEVELS; m++)
+        product += longint'(t_out[row][m]) * longint'(tinv_out[m][col]);
+        if (product != longint'(row == col)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && out_ready && out_last |-> identity_beyond(
+      levels_of(int'(out_hdr.layers))
+  ))
+  else $error("T or Tinv is not the identity beyond level %0d", levels_of(int'(out_hdr.layers)));
+
+  assert property (@(posedge clk) disable iff (reset)
+      out_valid && out_ready && out_last |-> inverse_holds())
+  else $error("T Tinv is not I");
+
   // SIZE AND LOVASZ CONDITIONS
-  // CAP excuses the Lovasz condition, and the size condition only when a group was not made.
-  // With sigma^2 = 0 in the context's header the basis can be singular, and DEGENERATE or OVERFLOW then
-  // excuses both. Above 0, OVERFLOW excuses neither. The size tolerance is R[j][j] / 2 + 2^-6 R[j][j] + 2
-  // codes, and Lovasz takes 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8, which is scaled by 64 below.
+  // CAP excuses the Lovasz condition, and the size condition only when a group was not made. A
+  // singular basis whose context ends with DEGENERATE or OVERFLOW is excused both, and one that ends
+  // with neither must meet both. DEGENERATE and OVERFLOW excuse nothing by themselves. The size
+  // tolerance is R[j][j] / 2 + 2^-6 R[j][j] + 2 codes, and Lovasz takes
+  // 3 b^2 <= 4 (a^2 + c^2) + 2^-6 b^2 + 2^8, which is scaled by 64 below.
   logic signed [DATA_W-1:0] r_out[LEVELS][LEVELS];  // [row][column]
 
   always_ff @(posedge clk) begin
@@ -549,16 +755,17 @@ module tgl_lll_check
     return layers > MAX_LAYERS ? LEVELS : 2 * layers;
   endfunction
 
-  // A basis that reaches a limit of the formats (a multiplier or a T or Tinv entry beyond 127, or more
-  // clean-ups than its cap gives) ends with OVERFLOW and breaks a condition. With the plusarg
-  // +lll_word_limits a condition that such a context breaks without its excuse is noted and counted
-  // instead of failed, so that the tests that build these bases keep every other check. A context
-  // reaches a limit when a group is not made or its loop ends on a word limit. A saturated d alone is
-  // not one, because it leaves both conditions to hold.
+  // A full-rank basis can still reach a limit of the formats, a multiplier or an entry of R, T or T^-1
+  // that an update or a group would take out of its range, or more clean-ups than its cap gives. It
+  // ends with OVERFLOW and can break a condition. With the plusarg +lll_word_limits a condition that such a
+  // context breaks without its excuse is noted and counted instead of failed, so that the tests that
+  // build these bases keep every other check. A context reaches a limit when a group is not made or
+  // its loop ends on a word limit. A saturated d alone is not one, because R is left whole.
   logic last_column;
   logic out_dropped;
   logic out_limit;
   logic singular;
+  logic singular_excused;  // with DEGENERATE or OVERFLOW
   logic size_excused;
   logic lovasz_excused;
   logic known_issue;
@@ -576,21 +783,23 @@ module tgl_lll_check
       int'(out_index) == LEVELS - 1;
   assign out_dropped = beat_dropped[out_turn];
   assign out_limit = beat_limit[out_turn];
-  assign singular = (out_status.degenerate || out_status.overflow) && out_hdr.sigma2 == '0;
-  assign size_excused = singular || out_status.cap_reached && out_dropped;
-  assign lovasz_excused = out_status.cap_reached || singular;
+  assign singular = order_singular[order_head];
+  assign singular_excused = singular && (out_status.degenerate || out_status.overflow);
+  assign size_excused = singular_excused || out_status.cap_reached && out_dropped;
+  assign lovasz_excused = out_status.cap_reached || singular_excused;
   assign known_issue = word_limits && out_limit;
 
   function automatic string context_text();
     return $sformatf(
-        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d, group dropped %0b)",
+        "context %0d (%0d swaps, CAP %0b, OVERFLOW %0b, DEGENERATE %0b, sigma^2 %0d, group dropped %0b, singular %0b)",
         contexts_out,
         out_status.swaps,
         out_status.cap_reached,
         out_status.overflow,
         out_status.degenerate,
         out_hdr.sigma2,
-        out_dropped
+        out_dropped,
+        singular
     );
   endfunction
 
@@ -642,24 +851,27 @@ module tgl_lll_check
   end
 
   // LATENCY
-  // The bound is checked for a context with a cap of at most 16 when, since the previous context began
-  // to arrive, the output was never stalled and no context with a larger cap left, because either can
-  // still hold this one behind the previous context.
+  // A context whose output was never stalled since the previous context began to arrive leaves within
+  // the bound of its n and cap, or at most one unload after the previous context when that one held
+  // it back.
   logic latency_clean;
 
-  assign latency_clean = out_hdr.swap_cap <= CAP_W'(DEFAULT_SWAP_CAP) && last_stall < popped_first &&
-      last_long_exit < popped_first;
+  assign latency_clean = last_stall < popped_first;
 
   assert property (@(posedge clk) disable iff (reset)
       out_valid && out_ready && out_last && latency_clean |->
-      cycle - order_last[order_head] <= longint'(LLL_LAT_MAX))
+      cycle - order_last[order_head] <= longint'(order_bound[order_head]) ||
+      cycle - previous_out_last <= longint'(PREP_BEATS_LLL))
   else
     $error(
-        "context left %0d cycles after its last beat came in",
+        "context left %0d cycles after its last beat came in, above its bound of %0d",
         $sampled(
             cycle
         ) - $sampled(
             order_last[order_head]
+        ),
+        $sampled(
+            order_bound[order_head]
         )
     );
 
@@ -675,6 +887,9 @@ module tgl_lll_check
   cover property (@(posedge clk) disable iff (reset) |(clean_end & clean_overflow));
   cover property (@(posedge clk) disable iff (reset) |scaled_swap);
   cover property (@(posedge clk) disable iff (reset) |d_saturates);
+  cover property (@(posedge clk) disable iff (reset) final_tinv_over && |final_resolve);
+  cover property (@(posedge clk) disable iff (reset)
+      out_valid && out_last && singular && !out_status.degenerate && !out_status.overflow);
 
 endmodule
 
@@ -709,6 +924,7 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .final_done({g_engine[1].u_engine.final_done, g_engine[0].u_engine.final_done}),
     .engine_n({g_engine[1].u_engine.n, g_engine[0].u_engine.n}),
     .final_overflow(final_overflow),
+    .final_tinv_over(u_final.tinv_over),
     .final_r(u_final.r_full),
     .loop_resolve({
       g_engine[1].u_engine.u_core.u_loop.s5_valid, g_engine[0].u_engine.u_core.u_loop.s5_valid
@@ -763,5 +979,16 @@ bind tgl_lll tgl_lll_check u_lll_check (
     .swap_k({g_engine[1].u_engine.u_core.swap_k, g_engine[0].u_engine.u_core.swap_k}),
     .swap_cg({g_engine[1].u_engine.log_cg, g_engine[0].u_engine.log_cg}),
     .swap_sg({g_engine[1].u_engine.log_sg, g_engine[0].u_engine.log_sg}),
-    .engine_d({g_engine[1].u_engine.u_core.d, g_engine[0].u_engine.u_core.d})
+    .engine_d({g_engine[1].u_engine.u_core.d, g_engine[0].u_engine.u_core.d}),
+    .reduce_k({g_engine[1].u_engine.u_core.reduce_k, g_engine[0].u_engine.u_core.reduce_k}),
+    .reduce_t_col({
+      g_engine[1].u_engine.u_core.reduce_t_col, g_engine[0].u_engine.u_core.reduce_t_col
+    }),
+    .reduce_tinv_row({
+      g_engine[1].u_engine.u_core.reduce_tinv_row, g_engine[0].u_engine.u_core.reduce_tinv_row
+    }),
+    .engine_t(engine_t),
+    .engine_tinv(engine_tinv),
+    .group_t(group_t),
+    .group_tinv_row(group_tinv_row)
 );

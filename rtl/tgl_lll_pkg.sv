@@ -15,7 +15,7 @@ package tgl_lll_pkg;
   localparam int WIDE_W = 48;  // carrier for range checks and saturation
 
   // FORMATS
-  localparam int MU_W = 8;
+  localparam int MU_W = 16;
   localparam int RECIP_HALF_W = RECIP_W / 2;  // reciprocal split for two narrow products
   localparam int MU_SHIFT = R_FRAC + RECIP_FRAC;  // mu = rnd(R x recip, 24)
   localparam int SQUARE_W = 2 * DATA_W;

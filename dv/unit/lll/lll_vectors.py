@@ -24,12 +24,35 @@ WORST_CONTEXTS = 4
 GRID_ROUNDS = 3
 SIGMA_PART_FRAC = 20
 
+# Given R blocks replace the array's R. Those with a zero or tiny diagonal count as singular.
 # Only the final size reduction sees the zero diagonal of row 0. Group 2 takes R[0][4] to -60000, so
 # group 0 overflows on its own row and sets DEGENERATE too, and R[0][4] leaves as its low 16 bits.
 ZERO_ROW_UPPER = [[0, 0, 3000, 0, 0, 0], [0, 1000, 0, 0, 0, 0], [0, 0, 1000, 0, 20000, 0], [0, 0, 0, 1000, 0, 0],
                   [0, 0, 0, 0, 1000, 0], [0, 0, 0, 0, 0, 1000]]
 
-TRIES = {None: 1, "slow": 8, "overflow": 12, "cleanup_kept": 16, "degenerate_pair": 48}  # draws a round for a want
+# The loop keeps every pass, and group 2 of the final size reduction takes R[0][5] to -1000000, past
+# 20 bits, so that group is not made.
+SKIPPED_UPPER = [[8, 0, 1000, 0, 0, 0], [0, 12, 0, 0, 0, 0], [0, 0, 16, 0, 0, 16000], [0, 0, 0, 24, 0, 0],
+                 [0, 0, 0, 0, 32, 0], [0, 0, 0, 0, 0, 48]]
+
+# Nearly rank-deficient bases drawn at random, of which about 3 in 100 had an update or a group that only
+# T^-1 stopped. Three layers, where pass 28 cannot reduce column 1 by column 0 with mu = 678, because row 0
+# of T^-1 would reach 123277 while T stays within 2816. The clean-up then cannot make group 4 for a T entry
+# of 46098, so the loop ends with OVERFLOW.
+TINV_LOOP_UPPER = [[14190, -2794, 3570, -2089, 5968, -234], [0, 2, -5, -3, -5, -6], [0, 0, 3, 5, -4, -1],
+                   [0, 0, 0, 2, -3, -1], [0, 0, 0, 0, 4, 6], [0, 0, 0, 0, 0, 1]]
+
+# Four layers at a cap of 255. The loop makes 51 swaps, and at pass 101 its clean-up cannot make group 4 for
+# T, which ends it. Group 4 of the final size reduction would then take row 4 of T^-1 to 114893 with T in
+# range, so it is not made either.
+FINAL_TINV_UPPER = [[10952, -5092, 378, -37, 3880, 6632, 1540, -1751], [0, 24508, -4048, 534, -271, 22148, -1030, 8473],
+                    [0, 0, 214, -508, 136, 956, 147, 106], [0, 0, 0, 43, -10, -78, -17, -11],
+                    [0, 0, 0, 0, 9, 55, 2, 2], [0, 0, 0, 0, 0, 12, -4, -2], [0, 0, 0, 0, 0, 0, 6, -1],
+                    [0, 0, 0, 0, 0, 0, 0, 1]]
+
+# Draws a round for a want. An overflow or a clean-up that drops a group comes in about 1 of 150 cap-heavy
+# draws.
+TRIES = {None: 1, "slow": 8, "overflow": 32, "cleanup_kept": 16, "cleanup_drops": 32, "degenerate_pair": 48}
 EVENT_ONE_LAYER = 8  # a context of each engine at every slot wait
 SLOT_WAITS = 4
 
@@ -52,26 +75,27 @@ SWAP_CLEANUP_CODES = (
 )
 SWAP_CLEANUP_JOB = {"layers": 4, "ports": 8, "sigma2": 16, "modulation": "64QAM", "cap": 16}
 
-# Five layers on 10 ports at sigma^2 = 0, found the same way. The swap at k = 3 of pass 27 rotates
-# R[2][7] = -121819 and R[3][7] = -104166 into -148569, and the clean-up that follows cannot make groups 1
-# and 0 for T entries past 127, so the loop ends there with OVERFLOW. At sigma^2 = 0 that OVERFLOW also
-# excuses both conditions.
-SWAP_DROP_CODES = (
-    ((9826, 2456), (12164, -10593), (531, -331), (1148, -463), (6004, -5535)),
-    ((-7235, 4737), (-1697, 15829), (-2065, 1612), (-1313, 3851), (-7515, 10602)),
-    ((2785, -2514), (1325, -6944), (2146, -656), (3515, -1585), (8676, 1201)),
-    ((-996, -15552), (-23955, -13606), (-803, -641), (-1136, -549), (-12722, -4000)),
-    ((-1539, -913), (3131, -1147), (2253, -659), (4358, -1427), (11099, 6575)),
-    ((-3360, 5417), (1941, 12075), (-3431, 992), (-3640, 3135), (-9917, 1975)),
-    ((-783, 4788), (3638, 160), (-2093, -5561), (-3126, -6913), (10740, -19105)),
-    ((-4862, -3979), (-9973, 380), (-1037, -1137), (-2944, -2422), (-4353, -7503)),
-    ((-1481, 5279), (2983, 6427), (-537, 184), (-2104, 2579), (-6079, 2508)),
-    ((-650, -3784), (-9832, -96), (-2237, 136), (-4188, 9), (-10797, -7816)),
-)
-SWAP_DROP_JOB = {"layers": 5, "ports": 10, "sigma2": 0, "modulation": "QPSK", "cap": 16}
+# Six layers at sigma^2 = 0. Dimensions 1 to 10 hold the R of a five-layer channel whose swap at k = 3 of
+# pass 27 rotates R[2][7] = -121819 and R[3][7] = -104166 into -148569. Row 0 has a zero diagonal, so it
+# never swaps, and its entries of 20000 grow past 16 bits in the loop. The clean-up after that swap then
+# cannot make group 0 on its own row nor groups 2 and 1 on rows past 20 bits, and the loop ends with
+# OVERFLOW. None of 19,200 perturbed copies of the five-layer channel alone dropped a group there.
+SWAP_DROP_UPPER = [
+    [0, 20000, 0, 20000, 0, 0, 0, 0, 0, 0, 0, 0],
+    [0, 4320, 0, 6231, 1087, 2704, 775, 14385, -8047, 6393, 5104, 0],
+    [0, 0, 4320, -1087, 6231, -775, 2704, 8047, 14385, -5104, 6393, 0],
+    [0, 0, 0, 2200, 0, 3080, -2504, 6482, -2391, 7318, 1508, 0],
+    [0, 0, 0, 0, 2200, 2504, 3080, 2391, 6482, -1508, 7318, 0],
+    [0, 0, 0, 0, 0, 11083, 0, 958, 7956, 9330, 14801, 0],
+    [0, 0, 0, 0, 0, 0, 11083, -7956, 958, -14801, 9330, 0],
+    [0, 0, 0, 0, 0, 0, 0, 445, 0, 1223, -1142, 0],
+    [0, 0, 0, 0, 0, 0, 0, 0, 445, 1142, 1223, 0],
+    [0, 0, 0, 0, 0, 0, 0, 0, 0, 2015, 0, 0],
+    [0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2015, 0],
+    [0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 32767],
+]
 
-# Given channels, each with its own job. The directed ones must meet both conditions whatever the plusargs
-# of the run.
+# Given channels, each with its own job, which must meet both conditions whatever the plusargs of the run.
 DIRECTED = {"equal_columns_codes": (channel.equal_columns_channel, channel.EQUAL_COLUMNS_JOB),
             "loop_row": (channel.loop_row_channel, channel.LOOP_ROW_JOB),
             "strong_pair": (channel.strong_pair_channel, channel.STRONG_PAIR_JOB),
@@ -81,8 +105,9 @@ DIRECTED = {"equal_columns_codes": (channel.equal_columns_channel, channel.EQUAL
             "one_cleanup": (channel.one_cleanup_channel, channel.ONE_CLEANUP_JOB),
             "d_saturated": (channel.d_saturated_channel, channel.D_SATURATED_JOB),
             "diagonal_round": (channel.diagonal_round_channel, channel.DIAGONAL_ROUND_JOB),
-            "swap_cleanup": (lambda: channel.directed_channel(SWAP_CLEANUP_CODES), SWAP_CLEANUP_JOB)}
-GIVEN = dict(DIRECTED, swap_drop=(lambda: channel.directed_channel(SWAP_DROP_CODES), SWAP_DROP_JOB))
+            "swap_cleanup": (lambda: channel.directed_channel(SWAP_CLEANUP_CODES), SWAP_CLEANUP_JOB),
+            "correlated_three": (channel.correlated_three_channel, channel.CORRELATED_THREE_JOB),
+            "full_rank_zero": (channel.full_rank_zero_channel, channel.FULL_RANK_ZERO_JOB)}
 
 
 # CHANNELS
@@ -99,8 +124,8 @@ def unimodular(rng, layers, steps, reach):
 
 
 def draw_channel(rng, kind, layers, ports):
-    if kind in GIVEN:
-        return GIVEN[kind][0]()
+    if kind in DIRECTED:
+        return DIRECTED[kind][0]()
     if kind == "overflow":
         return channel.pad_channel(*channel.quantize(channel.overflow_channel(rng, ports, layers)))
     h = channel.rayleigh(rng, ports, layers)
@@ -129,9 +154,9 @@ def spec(kind, layers, ports, modulation, sigma2, cap, want=None, displacement=N
 
 
 def given_spec(kind, want=None):
-    job = GIVEN[kind][1]
+    job = DIRECTED[kind][1]
     return spec(kind, job["layers"], job["ports"], MOD_BY_NAME[job["modulation"]], job["sigma2"], job["cap"], want,
-                directed=kind in DIRECTED)
+                directed=True)
 
 
 def meets(want, reduced, events):
@@ -166,10 +191,26 @@ PASS_CLEANUP_DROP = 1 << 10  # clean-up with a group not made, which ends the lo
 MAX_TRACE = 1 << 16
 
 
+class _Replay(lll._State):
+    """The model's state, counting the updates and groups that T^-1 alone leaves unmade."""
+
+    def __init__(self, real, layers, modulation):
+        super().__init__(real, layers, modulation)
+        self.tinv_refusals = 0
+
+    def _integers_fit(self, new_t, new_tinv):
+        t_fits = all(abs(v) <= lll.T_MAX for column in new_t for v in column)
+        tinv_fits = all(abs(v) <= lll.T_MAX for v in new_tinv)
+        if t_fits and not tinv_fits:
+            self.tinv_refusals += 1
+        return t_fits and tinv_fits
+
+
 def loop_trace(real, layers, modulation, reduced):
     """The model's passes replayed on its own state, one word a pass: k in [3:0], the outcome in [7:4]
-    and the flags above. The replay also gives what the model does not list per swap."""
-    state = lll._State(real, layers, modulation)
+    and the flags above, and the updates and groups, the final ones included, that T^-1 alone left
+    unmade. The replay also gives what the model does not list per swap."""
+    state = _Replay(real, layers, modulation)
     words = []
     k = 1
     for number, (k_model, outcome) in enumerate(reduced["passes"]):
@@ -199,7 +240,9 @@ def loop_trace(real, layers, modulation, reduced):
             k = max(k - 1, 1)
     if state.rotations != list(reduced["rotations"]):
         raise RuntimeError("replayed swaps differ from the model")
-    return words
+    if state.final_groups() != list(reduced["skipped"]):
+        raise RuntimeError("replayed final groups differ from the model")
+    return words, state.tinv_refusals
 
 
 def latency_events(words, reduced, layers):
@@ -239,7 +282,7 @@ def build(rng, specs):
         draws = []
         for n in todo:
             item = specs[n]
-            tries = 1 if item["kind"] in GIVEN else TRIES.get(item["want"], 4)
+            tries = 1 if item["kind"] in DIRECTED else TRIES.get(item["want"], 4)
             for _ in range(tries):
                 draws.append((n, draw_channel(rng, item["kind"], item["layers"], item["ports"])))
         contexts = prepare_batch([h for _, h in draws], [specs[n]["sigma2"] for n, _ in draws],
@@ -262,8 +305,8 @@ def build(rng, specs):
                 real["recip"] = np.array([recip(int(v), R_FRAC, RECIP_FRAC, RECIP_W) for v in np.diagonal(real["r"])],
                                          dtype=np.int64)
             reduced = lll.reduce(real, item["layers"], item["modulation"], item["cap"])
-            trace = loop_trace(real, item["layers"], item["modulation"], reduced)
-            events = latency_events(trace, reduced, item["layers"])
+            trace, tinv_refusals = loop_trace(real, item["layers"], item["modulation"], reduced)
+            events = dict(latency_events(trace, reduced, item["layers"]), tinv_over=tinv_refusals)
             if meets(item["want"], reduced, events):
                 done[n] = {"spec": item, "channel": h, "ctx": ctx, "real": real, "reduced": reduced,
                            "trace": trace, "events": events}
@@ -331,12 +374,10 @@ def plan(rng):
         phases["random"].append(spec("wide_row", 8, 8, modulation, channel.WIDE_ROW_SIGMA2, 16, "complete",
                                      directed=True))
 
-    # overflow of an entry or of mu, and of a row with a zero diagonal in the final size reduction
-    phases["random"].append(spec("rayleigh", 3, 6, QAM16, 16, 16, "overflow", upper=ZERO_ROW_UPPER))
-    phases["random"] += [spec("heavy", 8, 16, QAM256, 16, 16, "overflow"),
-                         spec("heavy", 8, 16, QAM64, 16, 255, "overflow"),
-                         spec("overflow", 6, 12, QAM256, 0, 1, "overflow"),
-                         spec("heavy", 8, 16, QPSK, 16, 255, "overflow"),
+    # overflow of an entry, of a row with a zero diagonal in the final size reduction and of T^-1 in the loop
+    phases["random"].append(spec("rayleigh", 3, 6, QAM16, 0, 16, "overflow", upper=ZERO_ROW_UPPER))
+    phases["random"].append(spec("rayleigh", 3, 6, QAM64, 16, 16, ("tinv_over", "overflow"), upper=TINV_LOOP_UPPER))
+    phases["random"] += [spec("heavy", 8, 16, QPSK, 16, 255, "overflow"),
                          spec("heavy", 4, 16, QAM16, 16, 16, "overflow"),
                          spec("heavy", 8, 16, QAM64, 16, 16, "overflow", displacement=31000),
                          spec("heavy", 5, 10, QPSK, 164, 16, "overflow", displacement=29000)]
@@ -353,20 +394,24 @@ def plan(rng):
     phases["interval"] += [given_spec("equal_columns_codes", ("complete", "scaled_swaps")),
                            given_spec("loop_row", "complete"),
                            given_spec("strong_pair", "complete"),
-                           given_spec("capped_group", "cap_dropped"),
+                           given_spec("capped_group", "cap_reached"),
                            given_spec("wide_row", "complete"),
                            given_spec("one_cleanup", ("complete", "cleanups")),
                            given_spec("d_saturated", "d_saturated"),
                            given_spec("diagonal_round", "complete"),
                            given_spec("swap_cleanup", ("complete", "saturated", "cleanup_kept")),
-                           given_spec("swap_drop", ("saturated", "cleanup_drops")),
+                           given_spec("correlated_three", "complete"),
+                           given_spec("full_rank_zero", "complete"),
+                           spec("rayleigh", 6, 12, QPSK, 0, 16, ("saturated", "cleanup_drops"),
+                                upper=SWAP_DROP_UPPER),
                            spec("heavy", 8, 16, QAM64, 16, 16, "d_saturated", displacement=31000),
                            spec("heavy", 5, 10, QPSK, 164, 16, "d_saturated", displacement=29000),
                            spec("heavy", 3, 6, QAM16, 16, 16, "cleanup_kept"),
                            spec("heavy", 8, 16, QPSK, 16, 255, "cleanup_kept"),
                            spec("heavy", 4, 16, QAM16, 16, 16, "cleanup_drops"),
-                           spec("heavy", 4, 16, QAM256, 16, 16, "skipped"),
-                           spec("heavy", 6, 12, QAM64, 16, 255, "skipped")]
+                           spec("rayleigh", 3, 6, QAM256, 0, 16, "skipped", upper=SKIPPED_UPPER),
+                           spec("rayleigh", 3, 6, QPSK, 16, 16, ("tinv_over", "overflow"), upper=TINV_LOOP_UPPER),
+                           spec("rayleigh", 4, 8, QAM16, 0, 255, ("tinv_over", "overflow"), upper=FINAL_TINV_UPPER)]
 
     phases["hard_reset"] = random_specs(rng, 12)
     phases["datapath_reset"] = random_specs(rng, 12)
@@ -456,12 +501,16 @@ def channel_lines(item):
 
 
 def timing_line(item, first_pass):
-    """levels [15:0], passes [31:16], index of the first pass in passes.hex [63:32], directed [71:64] and
-    final groups above group 0 not made [79:72]."""
-    events = item["events"]
+    """levels [15:0], passes [31:16], index of the first pass in passes.hex [63:32], directed [71:64], final
+    groups above group 0 not made [79:72], a singular basis [80], an update or group not made because T^-1
+    would leave its range [81] and a group not made in a clean-up or in the final size reduction [82]."""
+    events, reduced = item["events"], item["reduced"]
+    singular = lll.singular(item["real"]["r"], events["levels"])
+    dropped = bool(reduced["skipped"]) or bool(reduced["cleanup_skipped"])
     word = (events["levels"] | (events["passes"] << 16) | (first_pass << 32)
-            | (int(item["spec"]["directed"]) << 64) | (events["skipped"] << 72))
-    return hex_word(word, 80)
+            | (int(item["spec"]["directed"]) << 64) | (events["skipped"] << 72) | (int(singular) << 80)
+            | (int(events["tinv_over"] > 0) << 81) | (int(dropped) << 82))
+    return hex_word(word, 88)
 
 
 def write(out_dir, rng, phases, items):
@@ -498,8 +547,9 @@ def summary(items):
     iterations = max(item["reduced"]["iterations"] for item in items)
     longest = max(cost(item["events"]) for item in items if item["spec"]["cap"] <= 16)
     counts = {name: sum(int(item["events"][name] > 0) for item in items)
-              for name in ("saturated", "cleanups", "cleanup_drops", "scaled_swaps", "d_saturated")}
-    return ("{} contexts, CAP {cap_reached}, OVERFLOW {overflow}, DEGENERATE {degenerate}, most swaps {}, "
+              for name in ("saturated", "cleanups", "cleanup_drops", "scaled_swaps", "d_saturated", "tinv_over")}
+    return ("{} contexts, CAP {cap_reached}, OVERFLOW {overflow}, DEGENERATE {degenerate}, updates or groups "
+            "not made for T^-1 {tinv_over}, most swaps {}, "
             "most loop passes {}, longest loop at a cap of 16 {} cycles, with swaps beyond the words {saturated}, "
             "clean-ups {cleanups}, clean-ups that drop a group {cleanup_drops}, scaled swaps {scaled_swaps}, "
             "saturated d {d_saturated}").format(

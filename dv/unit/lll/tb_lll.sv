@@ -24,6 +24,10 @@ module tb_lll;
   // LOOP PASSES
   // The model's loop, one word a pass, and for each context where its passes start.
   typedef struct packed {
+    logic [4:0]  spare_flags;
+    logic        dropped;    // a group of a clean-up or of the final size reduction not made
+    logic        tinv_over;  // an update or group not made because T^-1 would leave its range
+    logic        singular;   // the input R singular by the model's test
     logic [7:0]  skipped;   // final groups above group 0 that overflow
     logic [7:0]  directed;  // must meet both conditions whatever the plusargs
     logic [31:0] first_pass;
@@ -229,6 +233,7 @@ module tb_lll;
   int r_beats[MAX_LEVELS][MAX_LEVELS];  // R of the context leaving, from its RCOL beats
   int directed_checked;
   int directed_broken;
+  int tinv_over_seen;
 
   function automatic void fail(input string text);
     failures++;
@@ -370,6 +375,7 @@ module tb_lll;
     cleanup_plans = 0;
     directed_checked = 0;
     directed_broken = 0;
+    tinv_over_seen = 0;
     previous_out_last = -1000;
     engine_turn = 1'b0;
     release_cycle = 0;
@@ -457,6 +463,7 @@ module tb_lll;
           out_beat++;
           if (out_beat == OUT_BEATS) begin
             if (timing_of(expected[0]).directed != 0) check_conditions(expected[0]);
+            if (timing_of(expected[0]).tinv_over && checked_ok[expected[0]]) tinv_over_seen++;
             out_last_cycle[expected[0]] = cycle;
             if (paced(expected[0])) check_latency(expected[0]);
             previous_out_last = cycle;
@@ -544,9 +551,9 @@ module tb_lll;
   // Passes resolve 2 cycles apart. A swap at k >= 2 adds 14 and one at k = 1 adds 18 (the reciprocal of
   // row 0), a reciprocal wait 2, and a swap that would leave the loop's words waits 10 for its rotated
   // rows. A clean-up adds its slot wait, 4 cycles a group and 10 more, less 4 when it ends the loop. The
-  // final size reduction waits 0 to 3 for its slot and takes 4 cycles a group, and unload and the output
-  // register take 37 more. The unload also waits for the last beat, so a one-layer context that takes
-  // its first slot leaves at the floor of 44 instead of 43.
+  // final size reduction waits 0 to 3 for its slot and takes 4 cycles a group, and the 50-beat unload
+  // and the output register take 45 more. The unload also waits for the last beat, so a one-layer
+  // context that takes its first slot leaves at the floor of 52 instead of 51.
   localparam int COST_PASS = 2;
   localparam int COST_SWAP = 14;
   localparam int COST_FIRST_SWAP = 18;
@@ -558,7 +565,7 @@ module tb_lll;
   // A clean-up and the final size reduction can both issue their first group 8 cycles before the loop
   // cycles counted up to them are over, measured from the last beat.
   localparam int SLOT_OFFSET = -8;
-  localparam int FIXED_CYCLES = 33;  // with 4 a level, 4 (n - 1) + 37
+  localparam int FIXED_CYCLES = 41;  // with 4 a level, 4 (n - 1) + 45
 
   function automatic timing_t timing_of(input int c);
     return timing_t'(timing_mem[c]);
@@ -644,13 +651,13 @@ module tb_lll;
 
   // A loop at cap C makes at most C swaps and runs at most max(1, ceil(C / 16)) clean-ups. A swap costs
   // at most 20 with its pass and wait, and a clean-up 4 (n - 1) + 25 with the swap that overflowed, its
-  // repeated pass and the longest slot wait.
+  // repeated pass and the longest slot wait. The rest is 6 (n - 1) + 48.
   function automatic int cleanups_of(input int cap);
     return cap <= CLEANUP_SWAPS ? 1 : (cap + CLEANUP_SWAPS - 1) / CLEANUP_SWAPS;
   endfunction
 
   function automatic int worst_latency(input int levels, input int cap);
-    return 6 * (levels - 1) + 20 * cap + 40 + cleanups_of(cap) * (COST_GROUP * (levels - 1) + 25);
+    return 6 * (levels - 1) + 20 * cap + 48 + cleanups_of(cap) * (COST_GROUP * (levels - 1) + 25);
   endfunction
 
   function automatic logic in_phase(input int c, input int phase);
@@ -674,7 +681,7 @@ module tb_lll;
     return ((wait_now - wait_cycles) % SLOT_WAITS + SLOT_WAITS) % SLOT_WAITS;
   endfunction
 
-  // A context leaves no earlier than 42 cycles after the one before it.
+  // A context leaves no earlier than 50 cycles after the one before it.
   task automatic check_latency(input int c);
     events_t events;
     longint due;
@@ -725,26 +732,25 @@ module tb_lll;
   endtask
 
   // CONDITIONS OF THE DIRECTED CONTEXTS
-  // Read from the output beats and the status they carry, with the exemptions of the numerics note. A
-  // directed context comes in without the error mark, and under CAP a group not made shows as OVERFLOW
-  // with the mark. A saturated d under CAP shows the same way, so it is excused the size condition too.
+  // Read from the output beats and the status they carry, with the exemptions of the numerics note. The
+  // model tells whether the basis is singular and whether a group was not made. A singular basis that
+  // ends with DEGENERATE or OVERFLOW is excused both conditions, CAP the Lovasz condition, and CAP with a
+  // group not made the size condition.
   task automatic check_conditions(input int c);
     mat_hdr_t hdr_in;
-    mat_hdr_t hdr_out;
     lll_status_t status;
     logic singular;
     logic group_dropped;
     int n;
 
     hdr_in = mat_hdr_t'(hdr_mem[c][HDR_W-1:0]);
-    hdr_out = prep_out.hdr;
     status = out_status[c];
     n = 2 * int'(hdr_in.layers);
-    singular = (status.degenerate || status.overflow) && hdr_in.sigma2 == 0;
-    group_dropped = status.cap_reached && status.overflow && hdr_out.error && !hdr_in.error;
+    singular = timing_of(c).singular;
+    group_dropped = status.cap_reached && timing_of(c).dropped;
     directed_checked++;
     if (hdr_in.error) fail($sformatf("context %0d (directed) sent with the error mark", c));
-    if (singular) return;
+    if (singular && (status.degenerate || status.overflow)) return;
 
     for (int j = 0; j < n && !group_dropped; j++) begin
       for (int k = j + 1; k < n; k++) begin
@@ -922,6 +928,8 @@ module tb_lll;
              LLL_BUDGET);
     $display("tb_lll: %0d directed contexts checked against both conditions, %0d breaks", directed_checked,
              directed_broken);
+    $display("tb_lll: %0d contexts with an update or group not made for T^-1 matched the model",
+             tinv_over_seen);
     if (worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP) > LLL_BUDGET)
       fail($sformatf("latency bound %0d at the default cap above the budget of %0d",
                      worst_latency(MAX_LEVELS, DEFAULT_SWAP_CAP), LLL_BUDGET));
@@ -937,6 +945,7 @@ module tb_lll;
         scaled_seen == 0 || d_saturated_seen == 0)
       fail("a latency event was never timed");
     if (directed_checked == 0) fail("no directed context checked against the conditions");
+    if (tinv_over_seen == 0) fail("no context with an update or group not made for T^-1 matched the model");
 
     if (latency_worst > LLL_LAT_MAX)
       fail($sformatf("latency %0d above %0d", latency_worst, LLL_LAT_MAX));
