@@ -54,8 +54,8 @@ if {$final_reduction} {
   }
   set_input_delay -clock clk -max $io_max_delay [get_ports reset]
   set_input_delay -clock clk -min $io_min_delay [get_ports reset]
-  foreach {group delay} {done 510 overflow 275 degenerate 270 group_we 1160 group_j 1390 group_r 350 group_t 355
-      group_tinv_row 355} {
+  foreach {group delay} {done 520 overflow 290 degenerate 270 group_we 1320 group_j 1390 group_r 350
+      group_t 355 group_tinv_row 355} {
     set_output_delay -clock engine_clk -max $delay [get_ports "$group\[*\]"]
     set_output_delay -clock engine_clk -min $io_min_delay [get_ports "$group\[*\]"]
   }
@@ -74,7 +74,8 @@ if {$final_reduction} {
   # REDUCTION ENGINE
   # The engine's ports face the flops of the final size reduction and the dispatch, and its core's
   # ports face the engine's own flops, all on the same clock tree, so the data ports keep the 30 %
-  # shares on a virtual clock that the router gives the tree's latency. The reset stays on the clock.
+  # shares on a virtual clock. The layout moves these delays onto the clock of the unit's own
+  # registers at each corner (PNR_CORNER_PORTS in syn/pnr/units.mk). The reset stays on the clock.
   create_clock -name engine_clk -period $clk_period
   set engine_inputs {}
   foreach port $data_inputs {

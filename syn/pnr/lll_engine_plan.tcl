@@ -8,7 +8,7 @@
 set ::lll_dim 16
 set ::lll_word_width 16
 set ::lll_r_width 18
-set ::lll_t_width 8
+set ::lll_t_width 16
 set ::lll_recip_width 24
 
 # $bus[low] to $bus[low + width - 1]

@@ -8,6 +8,8 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_JOBS ?= 2
 PNR_CONFIG := syn/config.mk
 PNR_CHECK_SCRIPT := syn/pnr/check.tcl
+# Port delays measured from the unit's own registers at each corner (PNR_CORNER_PORTS_unit)
+PNR_CORNER_PORTS_SCRIPT := syn/pnr/corner_ports.tcl
 PNR_CLOCK := clk
 PNR_CORNERS := WC BC
 # $(call pnr_flow_dir,UNIT,KIND): results, reports or logs of the flow

@@ -378,7 +378,7 @@ PNR_TOP_ctx_write := tgl_ctx_write
 PNR_PARAMS_ctx_write := NUM_PRB=273 CTX_W=10 ROT_AW=14 XFORM_AW=13 LLR_REC_W=76 LR_EN=1 TREE_AHEAD=3
 PNR_UTIL_ctx_write := 40
 PNR_MACROS_ctx_write :=
-PNR_RESET_OUTPUTS_ctx_write := rot_we tree_we xform_we llr_we ready_set
+PNR_RESET_OUTPUTS_ctx_write := rot_we tree_we xform_we tinv_we llr_we ready_set
 
 # Common FIFO at the size of the candidate window's job queue
 PNR_TOP_fifo_job := tgl_fifo
@@ -447,7 +447,9 @@ PNR_ROUTED_HOLD_MARGIN_lll_loop := 5
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-PNR_UTIL_lll_final := 20
+# Its 35,356 pins at every track of M4 and M5 need a die perimeter of about 1,700 um, which 18 %
+# utilization gives.
+PNR_UTIL_lll_final := 18
 PNR_MACROS_lll_final :=
 PNR_RESET_PORTS_lll_final := reset=1
 PNR_RESET_OUTPUTS_lll_final := done overflow degenerate group_we
@@ -496,6 +498,11 @@ PNR_ROUTED_HOLD_MARGIN_lll_core := 5
 # rows under the pins, and the repair after routing found no room for the last ones, so the cells are
 # spread at 0.35.
 PNR_DENSITY_lll_core := 0.35
+# The core's own registers time its ports at each corner (PNR_CORNER_PORTS_unit), because the virtual
+# clock launched the inputs at the soonest arrival of BC and captured the outputs at the latest of WC.
+# After the clock tree that left 237,554 ps of hold short at WC behind 42,354 hold buffers, and none per
+# corner.
+PNR_CORNER_PORTS_lll_core := 1
 
 # HIERARCHICAL UNITS
 # The reduction engine is laid out with its core, Givens rotation and Q store as blocks (PNR_BLOCKS_unit),
@@ -522,8 +529,12 @@ PNR_BLOCKS_lll_engine := lll_core lll_qrot lll_qstore
 PNR_PLACEMENT_lll_engine := syn/pnr/lll_engine_blocks.tcl
 PNR_PIN_TRACKS_lll_engine := 1
 PNR_RESET_OUTPUTS_lll_engine :=
-# Both hold repairs before routing stop at their limit of buffers with inputs of the core still short,
-# so timing is repaired again on the extracted routes, with a margin of 5 ps.
+# Under the virtual clock the inputs from the final size reduction launched at the soonest arrival of
+# BC, 297 ps before the core's model accepts them at WC, while setup left them 102 ps, so no padding
+# fitted. The engine's own registers time its ports at each corner instead.
+PNR_CORNER_PORTS_lll_engine := 1
+# The routes can leave hold at the core's pins a few ps short at BC, so timing is repaired again on the
+# extracted routes, with a margin of 5 ps.
 PNR_ROUTED_HOLD_MARGIN_lll_engine := 5
 
 # The dispatch of the reduction holds both engines and the final size reduction as blocks, so the port
