@@ -8,12 +8,16 @@ PNR_FLOW_MAKEFILE = $(or $(FLOW_HOME),$(error FLOW_HOME is not set))/Makefile
 PNR_ALIGN_SCRIPT := tools/pnr_align.tcl
 # Run after detailed routing for the units whose row sets PNR_ROUTED_HOLD_MARGIN
 PNR_ROUTED_REPAIR_SCRIPT := tools/pnr_routed_repair.tcl
+# A unit whose row sets PNR_CORNER_PORTS runs PNR_CORNER_PORTS_SCRIPT after the floorplan instead of the
+# alignment, and again after the clock tree.
+pnr_floorplan_script = $(abspath $(if $(PNR_CORNER_PORTS_$(1)),$(PNR_CORNER_PORTS_SCRIPT),$(PNR_ALIGN_SCRIPT)))
 # $(call pnr_flow,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,TARGETS)
 # WORK_HOME, NETLIST and FLOW_RESULTS may be shell variables of the recipe, so the shell makes them absolute.
 pnr_shell_path = "$$(realpath -m $(1))"
 pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(PNR_FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(call pnr_shell_path,$(2)) PNR_UNIT=$(3) SYNTH_NETLIST_FILES=$(call pnr_shell_path,$(4)) NUM_CORES=$(PNR_CORES) \
-  POST_FLOORPLAN_TCL=$(abspath $(PNR_ALIGN_SCRIPT)) \
+  POST_FLOORPLAN_TCL=$(call pnr_floorplan_script,$(3)) \
+  $(if $(PNR_CORNER_PORTS_$(3)),POST_CTS_TCL=$(abspath $(PNR_CORNER_PORTS_SCRIPT))) \
   $(if $(PNR_ROUTED_HOLD_MARGIN_$(3)),POST_DETAIL_ROUTE_TCL=$(abspath $(PNR_ROUTED_REPAIR_SCRIPT))) \
   OPENROAD_EXE=$$(command -v $(PNR_ROUTER)) -o $(call pnr_shell_path,$(5))/1_2_yosys.v -o $(call pnr_shell_path,$(5))/1_2_yosys.sdc $(6)
 # $(call pnr_script,CONFIG,WORK_HOME,UNIT,NETLIST,FLOW_RESULTS,SCRIPT): an OpenROAD script in the flow's environment
