@@ -95,10 +95,12 @@ tree (4 groups)    per level: normalized column, R_ll^2,        one word per gro
                    zmin, zmax
 LLR                permutation, sigma^2, 1/sigma^2, error,      one word
                    reduction status
-transform          T and T^-1 (reduction builds only)           8 words of 512 bits
+transform          T (reduction builds only)                    8 words of 512 bits, in two
+                                                                banks by word parity
+inverse            T^-1 (reduction builds only)                 8 words of 512 bits
 =================  ===========================================  =========================
 
-The rotation memory keeps the 18 words of a context in two banks by word parity, each with its own address register. A consumer load reads the banks in turn, so a context write waits at most one cycle, and no address select fans out to the whole memory. The transform memory is banked the same way. The LLR load reads its four words of ``T`` after the LLR word, and the four words of ``T^-1`` are read only by readback.
+The rotation memory keeps the 18 words of a context in two banks by word parity, each with its own address register. A consumer load reads the banks in turn, so a context write waits at most one cycle, and no address select fans out to the whole memory. The transform memory is banked the same way, and the LLR load reads its eight words of ``T`` after the LLR word, alternating between the banks. The inverse memory is read only by readback, so a ``T^-1`` beat never waits for a load.
 
 Consumers cache two contexts each (current and next run). RE ingress triggers the loads of run m when run m-1 starts, and admits run m no earlier than 48 cycles after the trigger. The store then writes each consumer's entry at a fixed offset from the trigger, chosen so that the entry is never written while a RE of an earlier run on the same entry can still read it. At full rate the trigger of a run coincides with the first RE of the run before, so PRB and job boundaries cost no cycle.
 
@@ -130,7 +132,7 @@ back to back              217 (212 to 217 in   218              ``run-top_BUILD_
 with gaps                 212 to 217           213 to 218       ``run-top_full_latency_configs_gaps``
 ========================  ===================  ===============  ========================================
 
-The back-transform takes three stages (the 8 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
+The back-transform takes three stages (the 16 x 8 products, then two adder levels), and every build keeps the same 15-cycle LLR unit, so the timing contract does not depend on the build.
 
 A tree stage takes its parents one per cycle over an 8-cycle window in ascending metric order. Each parent arrives with the first children's next-level centers already computed, so after the last parent only the square, scale and add of its children and the merge remain. The merge compares all list heads pairwise and retires one survivor per cycle. The per-stage latency of 11 cycles is asserted in the tree checker.
 
@@ -146,14 +148,14 @@ channel ingress, last row beat to the first row     16          12
 offered
 wait for the QR array's row grid (a row every 15)               0 to 14
 QR array, first row in to last context beat out     417         416
-reduction at the cap of 16, last QR beat to last    600         535 bound
+reduction at the cap of 16, last QR beat to last    600         543 bound
 reduced beat
 bounds beat, bounds register, context write to      64          4, and 32
 READY, and write holds for consumer loads                       held
-total                                               1,024       1,013 bound
+total                                               1,024       1,021 bound
 ==================================================  ==========  ==========
 
-The Design column gives derived figures, except the QR array's 416 cycles, which ``unit_qrd`` requires exactly (see QR array). The measured latency and interval of the reduction are given under Reduction latency. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles, and its output is 34 beats in real form. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 535 cycles is derived below from the events of its loop, and 546 cycles of the chain are its share. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
+The Design column gives derived figures, except the QR array's 416 cycles, which ``unit_qrd`` requires exactly (see QR array). The measured latency and interval of the reduction are given under Reduction latency. The QR array takes a new matrix row every 15 cycles and a new matrix every 240 cycles, and its output is 34 beats in real form. The requirement is one matrix every 336 cycles and at most 1,024 cycles from the last channel beat to READY at the default swap cap of 16, for any channel. The reduction's bound of 543 cycles is derived below from the events of its loop, and 546 cycles of the chain are its share. The context store can hold prepared beats for consumer loads for at most 32 cycles per context (see Context store write stalls).
 
 The chain has 11 cycles to spare, which a clean-up and the faster swaps of the reduction left. The registers that the layout of the QR array needs put each boundary row 19 cycles after the one before, so stage 7 starts 133 cycles after its row (see QR array). To keep within the requirement, the array takes a row straight into its row registers and rounds the last diagonal on its way into the reciprocal unit rather than in a register of its own, and the reduction engine starts its unload in the cycle after the final size reduction ends whenever the rotation of its Q rows is already done, which the formula of the reduction latency assumes. The first context beat carries every reciprocal, and the context store and the reduction take the beats in their order, so the drain cannot start before the last reciprocal.
 
@@ -166,21 +168,21 @@ The write side of the context store takes a prepared beat into one stage and wri
 
 - the rotation memory on 18 consecutive cycles, alternating between the even and the odd bank,
 - each tree group at its four levels, at least 6 cycles apart,
-- the LLR memory on one cycle, followed in reduction builds by the transform memory on 4 cycles that alternate between its banks.
+- the LLR memory on one cycle, followed in reduction builds by the transform memory on 8 cycles that alternate between its banks.
 
 A beat that meets its bank therefore waits one cycle, and by then the load has moved on. Loads of different triggers are too far apart to meet the same beat twice. The last beat is the exception. It can meet the rotation bank, then the LLR read, and then the rotation bank again when the rotation load of a later trigger overlaps that LLR read.
 
 ===================================  =========================  ==========
 Beat                                 Waits for                  Worst hold
 ===================================  =========================  ==========
-TINV 0-3 and T 0-3 (reduction)       transform bank             1 each
+T 0-7 (reduction)                    transform bank             1 each
 DIAG 0-1 and QROW 0-14               rotation bank              1 each
 RCOL 3, 7, 11 and 15                 tree group                 1 each
 QROW 15, the last beat               rotation bank, LLR read    3
-BOUNDS and the other RCOL beats      nothing                    0
+TINV 0-7, BOUNDS, other RCOLs        nothing                    0
 ===================================  =========================  ==========
 
-The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 981 + 32 = 1,013 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 535 + 32 = 601 of its 672 cycles.
+The worst total over one context is 32 cycles in the reduction builds and 24 without reduction. It holds whatever the pacing of the beats, and it is reached only by a source that offers each beat just as its bank comes up. The holds delay READY by at most their total, so the chain comes to 989 + 32 = 1,021 cycles. They also lengthen the busy time of a reduction engine to at most 34 + 543 + 32 = 609 of its 672 cycles.
 
 Our sources send the beats of a context back to back. A load window can then put the stream in step with its bank only once, so such a context is held at most 9 cycles (1 on the transform beats, 1 on DIAG, 4 on the tree rows and 3 on the rows of Q, the last beat included), or 8 without reduction.
 
@@ -242,7 +244,7 @@ The reset registers of every part capture ``rst_n`` in the same cycle, so all pa
 Lattice reduction
 -----------------
 
-``tgl_lll`` sits between the QR array and the bounds unit in the reduction builds. It takes the real-form QR beats of a context, reduces the leading ``2L`` dimensions and sends the four beats of ``T^-1`` and the four of ``T`` ahead of the reduced reciprocals, displacement, columns and rows. Two engines take contexts in turn, and contexts leave in the order they came. Each engine holds R, T, T^-1, the displacement and the 16 reciprocals in flops and loads the beats straight into them, so the loop starts when RCOL 15 arrives, about 16 cycles before the last beat of the context.
+``tgl_lll`` sits between the QR array and the bounds unit in the reduction builds. It takes the real-form QR beats of a context, reduces the leading ``2L`` dimensions and sends the eight beats of ``T^-1`` and the eight of ``T``, two rows of 16-bit entries in each, ahead of the reduced reciprocals, displacement, columns and rows. Two engines take contexts in turn, and contexts leave in the order they came. Each engine holds R, T, T^-1, the displacement and the 16 reciprocals in flops and loads the beats straight into them, so the loop starts when RCOL 15 arrives, about 16 cycles before the last beat of the context.
 
 Each engine sends its beats from an output register of its own. A counter holds the kind and index of the next beat and selects the arrays and the row of the Q store straight from its flops, so the multiplexer of R, T, T^-1, the reciprocals, the displacement and Q lies between two registers. The output register can take the first beat of a context while the other engine is still unloading, and it holds that beat until the dispatch turns to its engine. The dispatch has no output register. It passes the beats of the engine in turn through a 2:1 select and gives the ready of the bounds unit to that engine only. The output of ``tgl_lll`` is therefore a path across units, from an engine's output register through one select level in the dispatch into ``tgl_bounds``. The unit checker asserts that an engine holds a stalled beat, that only the engine in turn is released and that each engine sends its beats in order.
 
@@ -331,24 +333,24 @@ a_c     the same wait in a clean-up                                     0 to 3
 
 A clean-up takes ``4(n - 1) + 10 + a_c`` cycles beyond its pass. The loop enters its clean-up state in the cycle after the overflow resolves, and the engine starts the final size reduction a cycle later, so the first group can issue 3 cycles after the overflow. Its ``n - 1`` groups resolve 4 cycles apart, the first 5 cycles after its issue. The engine registers ``clean_end`` a cycle after the unit reports done, the loop issues the repeated pass in the next cycle, and that pass resolves 5 cycles later. A clean-up that ends the loop leaves its state in the cycle after ``clean_end`` and saves the 4 cycles of the refill.
 
-The other 37 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 42 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends, unless it has to wait in its drain state. It waits there until the last beat of its context has been taken, and while the rotation of its Q rows is still running.
+The other 45 cycles are fixed. The loop starts at RCOL 15, 16 beats before the last one, and after the last pass come the hand-over to the final size reduction, the pipeline of the last group, the 50 unload beats and the engine's output register. The engine starts its unload in the cycle after the final size reduction ends, unless it has to wait in its drain state. It waits there until the last beat of its context has been taken, and while the rotation of its Q rows is still running.
 
-The wait for the last beat sets a floor of 44 cycles, because the unload then starts two cycles after that beat and takes 42 cycles. Only a one-layer context (``n = 2``) reaches it. Its loop makes a single pass without a swap, so the sum comes to 43 when its group takes the first slot (``a = 0``). Its final size reduction then ends in the cycle of the last beat, and the context leaves at 44 cycles. The formula leaves out the wait for the rotation.
+The wait for the last beat sets a floor of 52 cycles, because the unload then starts two cycles after that beat and takes 50 cycles. Only a one-layer context (``n = 2``) reaches it. Its loop makes a single pass without a swap, so the sum comes to 51 when its group takes the first slot (``a = 0``). Its final size reduction then ends in the cycle of the last beat, and the context leaves at 52 cycles. The formula leaves out the wait for the rotation.
 
 A loop at cap ``C`` makes ``W = Wk + W1 <= C`` swaps and at most ``U = max(1, ceil(C / 16))`` clean-ups. Every pass either advances ``k``, swaps, ends the loop or is repeated after a clean-up, and only a swap at ``k >= 2`` takes ``k`` back, so ``P <= n - 1 + Wk + W + U``. Also ``X <= Wk`` and ``E <= U + 1``, and an ``E`` that ends the loop needs ``W < C``. A swap then costs at most 20 cycles with its pass and its reciprocal wait, and a clean-up at most ``4(n - 1) + 25`` with the swap that overflowed, its repeated pass and a slot wait of 3. The latency is therefore at most
 
-``6(n - 1) + 20C + 40 + U (4(n - 1) + 25)``
+``6(n - 1) + 20C + 48 + U (4(n - 1) + 25)``
 
-cycles, which is 535 at ``n = 16`` and ``C = 16`` with its one clean-up, within the share of 546 cycles that the preparation chain gives the reduction (``LLL_LAT_MAX``). Without a clean-up the same loop takes at most 450 cycles. The least value of the bound is 75 cycles, at ``n = 2`` and ``C = 0``, so the floor never raises it.
+cycles, which is 543 at ``n = 16`` and ``C = 16`` with its one clean-up, within the share of 546 cycles that the preparation chain gives the reduction (``LLL_LAT_MAX``). Without a clean-up the same loop takes at most 458 cycles. The least value of the bound is 83 cycles, at ``n = 2`` and ``C = 0``, so the floor never raises it.
 
-At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 535 cycles at the default cap, so no context waits for an engine. A context that finishes before the one ahead of it leaves 42 cycles after that one, within its own bound.
+At one matrix per 336 cycles each engine takes every other context, 672 cycles apart, and is busy for at most 34 + 543 cycles at the default cap, so no context waits for an engine. A context that finishes before the one ahead of it leaves 50 cycles after that one, within its own bound.
 
-``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phases, and requires the measured latency to be exactly that, or exactly 42 cycles after the context ahead when that is later. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. We found no channel with more than 9 reciprocal waits among 16 swaps.
+``unit_lll`` checks the formula. For every context of its interval, back-to-back and event phases it computes the latency from the model's events, the engine and the slot phases, and requires the measured latency to be exactly that, or exactly 50 cycles after the context ahead when that is later. The unit checker asserts what the formula relies on: the reciprocals arrive 6 cycles after their swap, the final groups of an engine resolve exactly 4 cycles apart, and no iteration sits in loop stage 2 or 4 when one resolves. We found no channel with more than 9 reciprocal waits among 16 swaps.
 
 Bounds
 ------
 
-``tgl_bounds`` passes every beat of a context and inserts the bounds beat after the last ``T`` beat. It takes the rows of ``T^-1`` from its own output register as they pass and forms the low and high row sums in three stages, which hold the scaled entries, the sums of four and the clamped bounds. The sums are exact in 15 bits, because 16 entries of at most 127 times a constellation end of at most 8 reach 16,256 in magnitude. A low sum is never positive and a high sum never negative, so the last stage clamps ``zmin`` from below at -127 and ``zmax`` from above at 127. The unit checker compares the sums before the clamp and the bounds after it with its own model, and the context store checker asserts that every bound lies in ``[-127, 127]`` with ``zmin <= zmax``.
+``tgl_bounds`` passes every beat of a context and inserts the bounds beat after the last ``T`` beat. It takes the rows of ``T^-1`` from its own output register as they pass and forms the low and high row sums in three stages, which hold the scaled entries, the sums of four and the clamped bounds. The sums are exact in 23 bits, because 16 entries of at most 32,767 times a constellation end of at most 8 reach 4,194,176 in magnitude. A low sum is never positive and a high sum never negative, so the last stage clamps ``zmin`` from below at -127 and ``zmax`` from above at 127. The unit checker compares the sums before the clamp and the bounds after it with its own model, and the context store checker asserts that every bound lies in ``[-127, 127]`` with ``zmin <= zmax``.
 
 Iterative pass
 --------------

@@ -226,7 +226,7 @@ The reset registers of the units, the 18-bit words of the final size reduction, 
    * - RC8
      - Whether ``unit_lll`` timed a slot wait of 3 depended on the seed, and a one-layer context whose group takes the first slot leaves a cycle later than the latency formula.
      - minor
-     - The latency has a floor of 44 cycles, and an event phase sends contexts at planned slot waits.
+     - The latency has a floor of 52 cycles, and an event phase sends contexts at planned slot waits.
      - ``unit_lll`` at every vector seed.
 
 Review of the reduction's word limits
@@ -271,8 +271,8 @@ The reduction was reviewed again against the rule that it meets its size and Lov
    * - RC14
      - A 2-layer channel on 2 ports with a column of norm 0.05 nearly parallel to one of norm 10, at ``sigma^2 = 2^-10``, needs a multiplier of about 145 in its final size reduction. Both groups are dropped, and the context leaves with OVERFLOW and the size condition broken.
      - serious
-     - None in this change. No LLL-reduced basis of this channel has ``T`` within S7.0, so meeting the rule needs wider ``T``, ``T^-1`` and multipliers in the context and the LLR unit. The numerics note lists it under the limits of the formats, the context is marked in error, and the README lists it as a known issue.
-     - ``lll_format_limit`` on full and noiter (this channel) and ``ctx_readback`` and ``irq_errors`` (the model's overflow channel), all under ``+lll_word_limits``, which notes such contexts instead of failing them and still checks them bit-exact and their error mark.
+     - ``T``, ``T^-1`` and ``mu`` are held in 16 bits in the reduction, the context, the bounds and the LLR unit (RC18).
+     - ``lll_format_limit`` on full and noiter, which must end with no flag and meet both conditions.
    * - RC15
      - The reciprocal of a diagonal near 32767 is good to about ``2^-9``, so a group starting from an entry 15.5 times the diagonal leaves it above the size tolerance, and a final group can flip a reduced ``R[k-1][k]`` just above ``b/2`` and break a close Lovasz test. Both are shown on reduction states, not on a channel.
      - serious
@@ -281,10 +281,75 @@ The reduction was reviewed again against the rule that it meets its size and Lov
    * - RC16
      - At ``sigma^2 = 0`` the rule that OVERFLOW marks a singular basis also excuses a full-rank basis at a limit of the formats.
      - minor
-     - The numerics note states that the exemption covers both, because the checks cannot tell them apart.
-     - None.
+     - A basis counts as singular by a test on the reduction's input R (RC19).
+     - ``lll_full_rank_zero`` on full and noiter.
    * - RC17
      - The interface note listed only a framing error and a dropped final group as causes of the error mark.
      - minor
      - The interface note lists every cause and refers to the numerics note.
      - ``lll_d_saturated`` and ``lll_one_cleanup`` check ``tuser[8]`` against the model.
+
+Review of the 16-bit transform
+------------------------------
+
+Two more channels broke the conditions without CAP at the default cap, and both are now tests. The fix widens ``T``, ``T^-1`` and ``mu`` to 16 bits and gives the singular basis a test of its own. A reviewer who had no part in the plan then worked it through the requirements and a bit-true script of it, before the RTL was finished, and found RD1 to RD8. RD3 changed the plan, because the first draft saturated ``T^-1`` instead of refusing the update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - RC18
+     - Three correlated layers on 3 ports at ``sigma^2`` code 17 end with OVERFLOW after 6 swaps and the Lovasz condition broken, because the clean-up cannot make a group whose multipliers take ``T`` to 182. Correlated channels at the default cap break a condition this way in about 0.2 % of draws.
+     - serious
+     - ``T``, ``T^-1`` and ``mu`` are held in 16 bits wherever they are kept. The numerics note derives the width of ``T`` from the ranges of the interface.
+     - ``lll_correlated_three`` on full and noiter, checked from the readback, the same context in ``unit_lll``, and the correlated population of ``make lll-survey``.
+   * - RC19
+     - A full-rank channel at ``sigma^2 = 0`` whose columns differ by a few percent ends with OVERFLOW and the Lovasz condition broken, and every check excused it because any context at ``sigma^2 = 0`` with OVERFLOW counted as singular.
+     - serious
+     - The 16-bit words reduce it. A basis counts as singular only when the reduction's input R has a zero diagonal or a row of its inverse above 1/4 in norm, and then excuses the conditions only with DEGENERATE or OVERFLOW.
+     - ``lll_full_rank_zero`` on full and noiter, the same context in ``unit_lll``, and the model's tests of the singular rule.
+   * - RD1
+     - A channel built as the product of a Rayleigh channel with a unimodular matrix of large entries (3 layers on 8 ports, ``sigma^2`` code 1) needs an entry of R past 20 bits in a clean-up group, which is not made, and the Lovasz condition breaks. About 1 % of such channels do so at the default cap.
+     - serious
+     - None in this change. It needs R held in about 32 bits in the loop and the groups, and a normalized reciprocal for ``mu``. The numerics note lists it under the limits of the formats, and the README lists it as a known issue.
+     - The model's expected failures at the 20-bit limit, ``unit_lll_strict`` (known failure) and ``lll_swap_saturates`` under ``+lll_word_limits``.
+   * - RD2
+     - With R widened, a clean-up group of a constructed channel needs a ``T`` entry of 292,944 although the finished basis needs 30, so the width argument holds for a finished reduction only.
+     - serious
+     - None in this change. The numerics note states that the argument bounds a size-reduced basis and lists the intermediate words under the limits of the formats.
+     - ``make lll-survey``, which counts every OVERFLOW by its cause.
+   * - RD3
+     - The first draft saturated a ``T^-1`` entry past its word and marked the context in error, which breaks the rule that ``T`` times ``T^-1`` is exactly the identity (a clean-up group at a cap of 110 formed 68,804 where the finished entry is 67).
+     - serious
+     - An update whose ``T^-1`` leaves its word is not made, as for ``T``.
+     - The reduction checker, the monitor and the readback check assert ``T T^-1 = I`` on every context, and ``unit_lll`` has contexts whose ``T^-1`` would leave its word.
+   * - RD4
+     - ``lll_format_limit`` now ends with no flag, but its bounds pass the clamp of the lattice integers, so most transmitted points of its REs are out of the search's reach. Before the change the context was marked in error.
+     - serious
+     - None in this change. The numerics note (Bounds) states the clamp and what it costs, and the README lists it as a known issue. Wider lattice integers would remove it.
+     - ``make bound-clamp``, which counts the channels and REs past the clamp.
+   * - RD5
+     - The singular test at ``sigma^2 = 0`` also excused singular bases that met the conditions, depended on ``sigma^2`` where the unit test gives R directly, and the readback check had no view of the input R.
+     - minor
+     - The test depends on R alone and excuses only a context with DEGENERATE or OVERFLOW. The monitor decides it from the QR beats, and the readback check takes its verdict.
+     - The monitor and readback checks in every top-level test, and ``unit_lll``.
+   * - RD6
+     - The width argument used the exact extended channel, while the reduction sees the rounded QR output, whose smallest singular value was measured down to 0.92 of ``sigma``.
+     - minor
+     - The numerics note states the bound on the QR output, about 9,950, within the 16-bit range.
+     - None needed, a statement of the note.
+   * - RD7
+     - Wider products could add a stage to the loop or the final size reduction, and every stage costs up to 30 cycles against 3 to spare.
+     - serious
+     - No stage was added. The final size reduction takes its products in narrow exact form and spreads ``T`` and ``T^-1`` over the two cycles between its groups.
+     - ``unit_lll``, which times every paced context against the latency formula, and the layouts of the reduction rows.
+   * - RD8
+     - The readback words of fields 2 and 4 change their layout, and the block has no register that tells host software which layout it has.
+     - minor
+     - The interface note gives the layout, and the README states the change.
+     - ``ctx_readback`` on every build.

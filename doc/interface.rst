@@ -159,9 +159,9 @@ Context readback
     =====  ===========================  ================================================================
     0      rotation rows ``Q``          ``16r + k`` holds ``Q[r][2k]`` in ``[15:0]`` and ``Q[r][2k+1]`` in ``[31:16]``
     1      tree data                    ``16l + i`` holds ``nr[i][l]`` in ``[15:0]`` for ``i < l``, and ``16l + 15`` holds ``r2[l]`` in ``[15:0]``, ``zmin_l`` in ``[23:16]`` and ``zmax_l`` in ``[31:24]``
-    2      LLR data                     0 the permutation with ``perm[k]`` in ``[3k+2:3k]``, 1 ``sigma^2``, 2 ``1/sigma^2``, and ``16 + 4i + b`` holds ``T[i][4b+m]`` in byte ``m``
+    2      LLR data                     0 the permutation with ``perm[k]`` in ``[3k+2:3k]``, 1 ``sigma^2``, 2 ``1/sigma^2``, and ``16 + 8i + b`` (16 to 143) holds ``T[i][2b+m]`` in ``[16m+15:16m]``
     3      rotation data                0 to 15 the displacement ``d``, 16 to 31 ``recip_i``
-    4      ``T^-1``                     ``4i + b`` holds ``Tinv[i][4b+m]`` in byte ``m``
+    4      ``T^-1``                     ``8i + b`` (0 to 127) holds ``Tinv[i][2b+m]`` in ``[16m+15:16m]``
     5      reduction status             0 holds ``swaps`` in ``[7:0]``, CAP in ``[8]``, OVERFLOW in ``[9]``, DEGENERATE in ``[10]``
     15     state                        0 holds the state in ``[1:0]`` and the owning slot in ``[24:16]``
     =====  ===========================  ================================================================

@@ -31,7 +31,8 @@ displacement                           S7.8        context store
 normalized column R_il / R_ii          S4.11       context store, tree stages
 R_ll^2                                 U8.8        context store, tree stages
 y-hat and SIC centers                  S7.8        rotation, tree stages
-lattice integers z, bounds             S7.0        8 bits
+T and T^-1 entries                     S15.0       16 bits, within [-32767, 32767]
+lattice integers z, bounds             S7.0        8 bits, within [-127, 127]
 partial metric                         U18.6       24 bits
 LLR scale                              U16.16      32 bits
 LLR                                    S7.0        8 bits, in quarters of a nat
@@ -125,7 +126,7 @@ Without lattice reduction these go to the context store as they are, with ``T = 
 Lattice reduction
 -----------------
 
-The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S7.0, every entry in ``[-127, 127]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. The loop holds every ``R`` entry in 18 bits (``[-131072, 131071]``) and the diagonal in 16 bits. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
+The reduction works on the leading ``n = 2L`` real dimensions of ``Rr``, ``Qr`` and ``d``. Dimensions ``n .. 15`` are never touched, and ``T`` and ``T^-1`` are the identity there. The state is ``R`` (S5.10 codes), ``Q`` (S1.14, 16 bits), ``d`` (S7.8, 16 bits), the integer matrices ``T`` and ``Tinv`` (S15.0, every entry in ``[-32767, 32767]``), and ``recip_i``, which is always ``recip(R[i][i], 10, 14, 24)`` of the current diagonal. The loop holds every ``R`` entry in 18 bits (``[-131072, 131071]``) and the diagonal in 16 bits. At the start ``R = Rr``, ``Q = Qr``, ``T = Tinv = I``. All products and sums below are exact integers until the stated rounding.
 
 The loop is the LLL loop that size reduces column ``k`` only by column ``k-1``. The size reductions by the lower columns do not change the Gram-Schmidt diagonal or any swap decision, so they are left to the final size reduction. The entries above row ``k-1`` can then grow with the swaps. When an update would take a word out of its range, the loop first size reduces every column (a clean-up) and then repeats the pass, so that the growth of these entries does not end the reduction short of its conditions. The limits of the formats that remain are listed below.
 
@@ -133,7 +134,7 @@ Size reduction of column ``k`` by column ``j`` (``j < k``)
     1. ``mu = 0`` when ``R[j][j] = 0``, else ``mu = rnd(R[j][k] * recip_j, 24)``. A zero ``R[j][j]`` with a nonzero ``R[j][k]`` sets DEGENERATE, because column ``k`` then cannot be size reduced.
     2. Nothing changes when ``mu = 0``.
     3. The update is ``R[i][k] -= mu R[i][j]`` for ``i <= j``, ``T[i][k] -= mu T[i][j]`` for every ``i``, and ``Tinv[j][m] += mu Tinv[k][m]`` for every ``m``.
-    4. The update overflows when ``|mu| > 127``, when a new ``R`` entry leaves 18 bits, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. An update that overflows is not made.
+    4. The update overflows when ``|mu| > 32767``, when a new ``R`` entry leaves 18 bits, or when a new ``T`` or ``Tinv`` entry leaves ``[-32767, 32767]``. An update that overflows is not made.
 
 Swap of columns ``k-1`` and ``k``
     With ``a = R[k-1][k]``, ``c = R[k][k]`` and ``b = R[k-1][k-1]``:
@@ -169,7 +170,7 @@ The loop
     2. The Lovasz test with ``delta = 3/4``: a swap is due when ``3 R[k-1][k-1]^2 > 4 (R[k-1][k]^2 + R[k][k]^2)``, in exact integers.
     3. No swap due: ``k = k + 1``.
     4. Swap due and ``swaps`` equal to the job's cap: the loop ends with status CAP.
-    5. Swap due and ``R[k-1][k] = R[k][k] = 0``: the loop ends with status DEGENERATE, and the swap is not made, because column ``k`` has no component left. This needs ``R[k-1][k-1] > 0`` with a zero ``R[k][k]``, which only a singular basis at ``sigma^2 = 0`` has.
+    5. Swap due and ``R[k-1][k] = R[k][k] = 0``: the loop ends with status DEGENERATE, and the swap is not made, because column ``k`` has no component left. This needs ``R[k-1][k-1] > 0`` with a zero ``R[k][k]``, which only a singular basis has.
     6. Swap due and its rotation overflows: as in step 1, the loop runs a clean-up and repeats this pass, or ends with status OVERFLOW when the context has no clean-up left. The swap is not made.
     7. Otherwise the swap is made, ``swaps = swaps + 1`` and ``k = max(k - 1, 1)``.
 
@@ -178,34 +179,48 @@ The loop
 Final size reduction
     After the loop, whatever its status, the columns are size reduced in groups ``j = n-2`` down to 0. From the start of the final size reduction to its end, the entries of ``R`` above the diagonal are held in 20 bits (``[-524288, 524287]``), because a group can push the rows above its own out of 18 bits and the groups below bring them back. Group ``j`` computes ``mu_k`` for every ``k`` of ``j+1 .. n-1`` from the ``R`` it starts with, then makes all of its updates: ``R[i][k] -= mu_k R[i][j]`` for ``i <= j``, ``T[i][k] -= mu_k T[i][j]``, and ``Tinv[j][m] += sum over k of mu_k Tinv[k][m]``. Column ``j`` and rows ``k > j`` of ``Tinv`` are not changed by their own group, so the group's result does not depend on the order of its updates. As in the loop, a zero ``R[j][j]`` makes every ``mu_k`` of the group 0 and sets DEGENERATE when some ``R[j][k]`` is not 0.
 
-    A group overflows when some ``|mu_k| > 127``, when a new ``R`` entry of a row ``i < j`` leaves 20 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-127, 127]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value whenever every group was made. A clean-up leaves every word as its low 18 bits, which is its value whenever every group was made, and the loop, or after a dropped group the final size reduction, goes on from these words.
+    A group overflows when some ``|mu_k| > 32767``, when a new ``R`` entry of a row ``i < j`` leaves 20 bits, when an entry of row ``j`` after the group leaves ``[-32768, 32767]``, or when a new ``T`` or ``Tinv`` entry leaves ``[-32767, 32767]``. Such a group is not made and sets OVERFLOW (in addition to a status from the loop), and the lower groups still run. Row ``j`` of a group with a nonzero ``R[j][j]`` always fits 16 bits once the group is made, so its check fires only for a zero diagonal. A group that is not made leaves row ``j`` as the groups above left it, and no later group changes that row, so the context is not size reduced and an entry of that row can stay outside ``[-32768, 32767]``. When the final size reduction ends, every ``R`` entry is given as its low 16 bits, which is its value whenever every group was made. A clean-up leaves every word as its low 18 bits, which is its value whenever every group was made, and the loop, or after a dropped group the final size reduction, goes on from these words.
 
 Status
-    ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written. A context with a group that was not made, in a clean-up or in the final size reduction, or with a saturated ``d``, is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside its words.
+    ``swaps`` (8 bits) and the flags CAP, OVERFLOW and DEGENERATE. Each flag is counted in ``CNT_LLL_CAP`` (CAP only) and sets its ``ERROR`` bit when the context is written. A context with a group that was not made, in a clean-up or in the final size reduction, or with a saturated ``d`` is marked in error as if its matrix had a framing error, so every RE detected on it leaves with ``tuser[8]`` set. An OVERFLOW of the loop alone marks nothing, because the loop never leaves ``R`` outside its words.
 
 Outputs
-    ``R``, ``Q``, ``d``, ``recip``, ``T``, ``Tinv`` and the status. ``T Tinv = I`` holds exactly and ``det T = +-1`` after every step, because every update is an exact elementary integer operation applied to both.
+    ``R``, ``Q``, ``d``, ``recip``, ``T``, ``Tinv`` and the status. ``T Tinv = I`` holds exactly and ``det T = +-1`` after every step, because every update is an exact elementary integer operation applied to both, and an update that would take either past its word is not made.
+
+Widths of the transform
+    We hold ``T`` in 16 bits because of a bound on a size-reduced basis. The reduction gives ``R = G Rr T`` with ``G`` a product of rotations, so ``|T[i][j]| <= ||row i of Rr^-1|| ||column j of R||``. No diagonal of ``R`` grows past the largest diagonal of ``Rr``, which is at most 32767 codes, and size reduction keeps every entry above the diagonal within ``R[j][j]/2 + R[j][j]/64 + 2``. A column of 16 dimensions therefore has a norm of at most about 73,200 codes. Every row of ``Rr^-1`` has a norm of at most ``1/sigma_min(Rr)``. The extended channel at ``sigma^2`` code ``c >= 1`` has a smallest singular value of at least ``sigma = 8 sqrt(c)`` codes, and the rounding of the QR moves ``sigma_min(Rr)`` a little below it. We measured ``sigma_min(Rr)`` down to 0.92 of ``8 sqrt(c)`` on near-full-scale channels, which gives ``|T| <= 73,200 / (0.92 * 8)``, about 9,950, at every ``sigma^2`` above 0. A basis that is not singular by the test below has rows of ``Rr^-1`` within 1/4 at any ``sigma^2``, which gives ``|T| <= 18,300``. Both lie within 32,767.
+
+    ``mu`` is held in the width of ``T``. A multiplier beyond 16 bits does not always take ``T`` out of its range, because column ``k`` of ``T`` can cancel most of ``mu`` times column ``j``, but the reduction treats such a multiplier as an overflow.
+
+    No bound of this kind keeps ``Tinv`` within 16 bits, because the rows of the inverse of a reduced ``R`` can grow like ``(3/2)^n`` over 16 dimensions. ``Tinv`` must stay the exact inverse of ``T``, so an update that would take it past 16 bits is an overflow like one of ``T``.
 
 Limits of the formats
-    The words above are those of the context and of the datapath, and a few bases need more than they hold. Such a basis ends with OVERFLOW, even after its clean-ups, and breaks a condition:
+    A few bases still need more than the words above. Such a context ends with OVERFLOW and can break a condition, and it is marked in error when a group was not made:
 
-    * a multiplier above 127, or a ``T`` or ``Tinv`` entry outside ``[-127, 127]``, which a basis with a weak column nearly parallel to a strong one needs (``channel.overflow_channel`` of the model builds one), as does a channel built as a product with a unimodular matrix of large entries;
-    * an entry above the diagonal that a clean-up or the final size reduction would take past 20 bits;
-    * a loop that needs more clean-ups than its cap gives.
+    * an ``R`` entry that a clean-up or a final group would take past 20 bits, or a word of the loop past 18 bits when no clean-up is left;
+    * a ``T`` or ``Tinv`` entry, or a multiplier, that an intermediate step of the loop, a clean-up or the final size reduction would take past 16 bits, although the finished basis needs far less.
 
-    At the default cap of 16, ``make lll-survey`` found none of these among its random populations. At a cap of 255 it found a few, and the figures are in the README.
+    At caps of 16 and 255, ``make lll-survey`` reaches neither limit in 20,000 channels of each of its 8 x 8, wide, uniform-entry, near-full-scale, equal-column and correlated populations (seed 1). The 20-bit limit on ``R`` is reached at a cap of 16 by one context of ``lll_swap_saturates``, a DFT-like channel of 4 layers on 16 ports at ``sigma^2`` code 16, and at a cap of 255 by 11 of the 2,400 random channels of the model's long tests, each a Rayleigh channel times a unimodular matrix whose clean-up drops a group.
+
+    Products of a channel with a unimodular matrix of large entries reach the limits more often. The survey's unimodular population breaks a condition in 109 of 20,000 channels at a cap of 16 and in 1,155 at a cap of 255, nearly all at the 20-bit limit and 6 at a ``T`` entry of a clean-up or a final group. No population takes ``Tinv`` past 16 bits. Singular bases reach the 20-bit limit as well (43 of 20,000 with two equal columns at ``sigma^2 = 0`` and a cap of 16), and their OVERFLOW excuses both conditions.
 
 Tolerances that verification uses
     Against double precision on the same ``H``, ``sigma^2`` and permutation, with ``Rf``, ``Qf`` the double-precision QR of the extended sorted channel:
 
     * ``R`` is upper triangular with ``R[i][i] >= 0`` exactly;
-    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular, or CAP is set and a group was not made. The ``2^-6`` term allows for the precision of the reciprocal (below);
-    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set or the basis is singular;
+    * size: ``|R[j][k]| <= R[j][j] / 2 + 2^-6 R[j][j] + 2`` LSB for ``j < k < n``, unless the basis is singular and its context ends with DEGENERATE or OVERFLOW, or CAP is set and a group was not made. The ``2^-6`` term allows for the precision of the reciprocal (below);
+    * Lovasz: ``3 R[k-1][k-1]^2 <= 4 (R[k-1][k]^2 + R[k][k]^2) + 2^-6 R[k-1][k-1]^2 + 2^8`` (codes squared) for ``1 <= k < n``, unless CAP is set, or the basis is singular and its context ends with DEGENERATE or OVERFLOW;
     * ``|R - Q^T Hbar T|`` below ``2^-5 (1 + max |R|) c_k`` entry by entry in column ``k``, where ``c_k`` is the sum of ``|T[j][k]|`` over ``j`` (the QR's own error is carried through ``T``), with ``Q^T Hbar`` formed in double precision from the model's ``Q`` and the extended sorted channel scaled as the array sees it, unless OVERFLOW, and only for channels whose QR outputs do not saturate (a column norm above about 32 saturates ``R`` before the reduction).
 
     The reciprocal of a diagonal near the top of S5.10 is only good to about ``2^-9``, so ``mu`` can round to the integer beside the nearest one. Two states show what this allows, although no channel of ``make lll-survey`` has reached them: a group that starts from an entry about 15.5 times such a diagonal leaves it above the size tolerance, and a final group can turn a reduced ``R[k-1][k]`` just above ``b/2`` into the value just below ``-b/2``, which breaks the Lovasz tolerance at ``k`` when the loop's test there was close.
 
-    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` entry outside S7.0, so CAP excuses the Lovasz condition and, when a group was not made, the size condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``. The extended channel has linearly independent columns for every ``sigma^2`` above 0, so only a basis at ``sigma^2 = 0`` can be singular. There the QR rounds the diagonal of a dependent column to a few LSB rather than to 0, and the reduction then needs a multiplier far above 127. A context at ``sigma^2 = 0`` therefore counts as singular when DEGENERATE or OVERFLOW is set. The checks cannot tell such a basis from a full-rank one at a limit of the formats, so this exemption also covers the latter at ``sigma^2 = 0``. At any ``sigma^2`` above 0, OVERFLOW excuses neither condition.
+    A final group that starts from an entry far above its diagonal can round ``mu`` the same way with any diagonal. One basis of ``make lll-survey`` reached this, with two equal columns at ``sigma^2 = 0`` and a cap of 16. A final group took ``R[7][12]`` to 223.5 times ``R[7][7] = 1960``, the next one rounded ``mu`` to -223 where -224 is nearest, and the entry ended 5 codes above the size tolerance. The basis is singular, but its context ends with CAP alone and is not marked, so nothing excuses the break.
+
+    The final size reduction runs whatever the loop's status. Under CAP the basis need not be Lovasz reduced, and size reducing it can ask for a ``T`` or ``Tinv`` entry past 16 bits, so CAP excuses the Lovasz condition and, when a group was not made, the size condition.
+
+    A basis counts as singular when some diagonal entry of the reduction's input ``Rr`` in the leading ``n`` dimensions is 0, or when some row of ``Rr^-1`` has a Euclidean norm above 1/4. ``Rr^-1`` is the ``n x n`` inverse of the S5.10 codes, taken by back substitution in double precision. The test depends on ``Rr`` alone. At a ``sigma^2`` code ``c >= 1`` the rows of ``Rr^-1`` have norms of at most about ``1/(8 sqrt(c))``, a little more for the rounding of the QR (above), so only ``sigma^2 = 0`` or an ``R`` given directly to the reduction can reach it. The QR rounds the diagonal of a dependent column to a few LSB rather than to 0, and such a basis fails the row test.
+
+    A singular basis excuses both conditions only when its context ends with DEGENERATE or OVERFLOW. A singular basis that ends with neither must meet both. CAP excuses as above, and nothing else excuses a condition. DEGENERATE marks a zero diagonal or a due swap with ``R[k-1][k] = R[k][k] = 0``.
 
 Bounds
 ------
@@ -215,7 +230,7 @@ With the reduction, for each level ``l < n`` and the job's ``Omega' = [wmin, wma
 * ``zmin_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmin : Tinv[l][j] wmax)``;
 * ``zmax_l = sum over j < n of (Tinv[l][j] > 0 ? Tinv[l][j] wmax : Tinv[l][j] wmin)``.
 
-Each bound is then clamped to ``[-127, 127]``, the range of the lattice integers of the search, so ``zmin_l = max(zmin_l, -127)`` and ``zmax_l = min(zmax_l, 127)``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
+The sums are exact in 23 bits. Each bound is then clamped to ``[-127, 127]``, the range of the lattice integers of the search, so ``zmin_l = max(zmin_l, -127)`` and ``zmax_l = min(zmax_l, 127)``. Levels ``l >= n`` take ``Omega'``. Without the reduction every level takes ``Omega'``.
 
 The search cannot reach a transmitted point whose lattice integer at some level lies beyond the clamp. At a cap of 16 we see it only at 256-QAM. Over 20,000 random channels of each shape from 10 to 35 dB, a bound passes the clamp in 19 channels with 8 layers and 8 ports, 4 with 4 layers and 4 ports and none with 8 layers and 16 ports, and the point lies outside in 28 of 20 million REs drawn on the 4-layer channels and in none drawn on the others. A clamp of 255 leaves the BER of 8 layers and 8 ports at K = 8 unchanged from 24 to 32 dB (``make bound-clamp``).
 
@@ -265,7 +280,7 @@ LLR
 
 For each valid candidate of an RE with ``L`` layers and modulation of ``Qm`` bits:
 
-1. The back-transform ``x_i = sum over j < 2L of T[i][j] z_j`` for ``i < 2L``, exact. Without the reduction ``x = z``.
+1. The back-transform ``x_i = sum over j < 2L of T[i][j] z_j`` for ``i < 2L``, exact (27 bits hold it). Without the reduction ``x = z``.
 2. ``e_i = sat(2 x_i - 1, 9)``, and ``v_i`` is ``e_i`` clamped to ``[-(sqrt(M)-1), sqrt(M)-1]``.
 3. The corrected metric is ``m' = metric - ((sigma2 * S) >> 10)`` with ``S`` the sum of ``e_i^2`` over ``i < 2L``. It removes the regularization term ``sigma^2 |s|^2`` that the extended channel adds to every metric.
 4. Bits come from the labels of ``v_i`` below. Real dimension ``2k`` carries bits ``b0, b2, ..`` and ``2k+1`` carries ``b1, b3, ..`` of sorted layer ``k``.

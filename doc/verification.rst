@@ -20,7 +20,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 
 * ports: AXI4-Stream and AXI4-Lite rules, nothing accepted and nothing valid while ``rst_n`` is low and in the first cycle with ``rst_n`` high after it, and every source keeping a beat that is not taken until ``rst_n`` falls (``dv/tb/tb_port_checker.sv``). Ingress sees a beat withdrawn at ``rst_n`` a cycle before its own reset, so its checker allows a held beat to change or go only in the cycle before that reset;
 * jobs: every RE of a job leaves once and in order, each job emits exactly its RE count with TLAST on its last beat, framing errors included (``dv/tb/tb_job_checker.sv``);
-* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within their range and the identity past the job's levels, the swap count within the cap, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances and exemptions, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, the error mark of the matrix kept, a mark added only with OVERFLOW and always present with CAP and OVERFLOW together, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker asserts the conditions with the same exemptions and the rules of the unit itself (below);
+* reduction: on every context of every top-level test in the reduction builds, ``T T^-1 = I`` exactly, ``T`` and ``T^-1`` within ``[-32767, 32767]`` and the identity past the job's levels, the swap count within the cap, R upper triangular with a non-negative diagonal, the size and Lovasz conditions within the numerics note's tolerances and exemptions, the singular test on the QR's R as it enters the reduction, the bounds from the rows of ``T^-1`` clamped to ``[-127, 127]``, no row of R or Q wiped by the reduction, the error mark of the matrix kept, a mark added only with OVERFLOW and always present with CAP and OVERFLOW together, and R against ``Q^T Hbar T`` from the sorted channel on the QR input unless OVERFLOW is set (``dv/tb/tb_prep_monitor.sv``). The top-level testbench cannot see the rows of Q for the ``sigma I`` part of the extended channel, so for ``sigma^2`` above 0 the monitor checks ``R^T R`` against ``T^T (H^T H + sigma^2 I) T`` instead, with the numerics note's tolerance squared. The reduction unit's checker asserts the conditions with the same exemptions and the rules of the unit itself (below);
 * context preparation: every matrix from its last s_ch beat to its context READY, held to 1,024 cycles in tests whose channel source is paced at one matrix per 336 cycles or slower (``dv/tb/tb_prep_timer.sv``), and every write hold of the context store within its per-beat limit and 32 cycles per context (``rtl/tgl_ctx_check.sv``), with the worst holds of each test reported (``dv/tb/tb_write_hold.sv``);
 * resets: no input or register channel takes a transfer in a cycle with ``rst_n`` low or in the first cycle with ``rst_n`` high after it, a register access offered in that first cycle is taken exactly in the next one, none between the SOFT_RESET response and flushing, at least 16 cycles with every ready low before flushing, and beats held through a reset taken as specified (``dv/tb/tb_env.svh``);
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
@@ -36,14 +36,14 @@ The reduction checker (``rtl/tgl_lll_check.sv``, with ``rtl/tgl_lll_clean_check.
 * the error mark and OVERFLOW: the mark is that of the matrix, of a group dropped in a clean-up or in the final size reduction, or of a saturated ``d``, and OVERFLOW is that of a dropped group, a saturated ``d`` or a loop that ended on a word limit;
 * the results: ``T`` and ``T^-1`` inside ``[-127, 127]``, R upper triangular with a non-negative diagonal, the swap count within the cap, the size and Lovasz conditions, and ``LLL_LAT_MAX`` from the last beat in to the last beat out for a context with a cap of at most 16 when no stall and no context with a larger cap could have held it behind the one ahead.
 
-The exemptions are those of the numerics note. CAP excuses the Lovasz condition, and with a group not made also the size condition. At ``sigma^2 = 0`` DEGENERATE or OVERFLOW excuses both, because only there can the basis be singular. At any ``sigma^2`` above 0, OVERFLOW excuses neither. The checker sees the dropped groups. The monitor and the readback check see only the status, so they take CAP with OVERFLOW for a dropped group, which also excuses the size condition of a ``d`` saturated under CAP.
+The exemptions are those of the numerics note. A singular basis excuses both conditions when its context ends with DEGENERATE or OVERFLOW, and must meet both when it ends with neither. CAP excuses the Lovasz condition, and with a group not made also the size condition. DEGENERATE and OVERFLOW excuse nothing by themselves. A basis counts as singular when a diagonal entry of the QR's R in the leading ``n`` dimensions is 0 or a row of its inverse, taken on the codes by back substitution, has a norm above 1/4, whatever its ``sigma^2``. The monitor judges every context from the RCOL beats into the reduction, and the testbench hands its verdict to the readback check, which never sees that R. The checker sees the dropped groups. The monitor and the readback check see only the status, so they take CAP with OVERFLOW for a dropped group, which also excuses the size condition of a ``d`` saturated under CAP.
 
-A basis past a limit of the formats (numerics note, Limits of the formats) ends with OVERFLOW and can break a condition that nothing excuses. The README lists this under Known issues. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
+A final group that would take a word of R out of its range is not made, so its context ends with OVERFLOW and can break the size condition with nothing to excuse it. The README lists this under Known issues. The tests whose stimuli build such bases run with the plusarg ``+lll_word_limits``:
 
-* ``lll_cap``, ``lll_degenerate``, ``lll_swap_saturates``, ``lll_wide_row``, ``ctx_readback``, ``irq_errors``, ``lll_corner``, ``rank_deficient`` and ``lll_format_limit`` on every build that runs them, in the test command, the soak and the coverage runs (``TB_WORD_LIMIT_TESTS`` in ``dv/tb/tb.mk`` gives the reason for each, and ``TB_PLUSARGS_NAME`` gives a top-level test its plusargs);
+* ``lll_swap_saturates`` on every build that runs it, in the test command, the soak and the coverage runs (``TB_WORD_LIMIT_TESTS`` in ``dv/tb/tb.mk`` gives the reason, and ``TB_PLUSARGS_NAME`` gives a top-level test its plusargs). Every other test must meet both conditions or be excused by CAP or a singular basis;
 * ``unit_lll`` (``dv/unit/lll/unit.mk``).
 
-With the plusarg, the checker notes a broken condition instead of failing it when the context reached a limit, that is, a group was not made or the loop ended on a word limit. A saturated ``d`` alone is not a limit, because it leaves both conditions to hold. The monitor notes a broken condition on any context with OVERFLOW. Each prints a note that names the context, its status and the broken condition, counts the context, and prints the count at the end of the test. Without the plusarg such a context fails, and a context without OVERFLOW that breaks a condition fails either way. The readback check of the conditions (Context readback) takes no plusarg, so ``lll_format_limit`` runs without it. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
+With the plusarg, the checker notes a broken condition instead of failing it when the context reached a limit, that is, a group was not made or the loop ended on a word limit. A saturated ``d`` alone is not a limit, because it leaves both conditions to hold. The monitor notes a broken condition on any context with OVERFLOW. Each prints a note that names the context, its status and the broken condition, counts the context, and prints the count at the end of the test. Without the plusarg such a context fails, and a context without OVERFLOW that breaks a condition fails either way. The readback check of the conditions (Context readback) takes no plusarg. ``unit_lll_strict`` runs ``unit_lll`` at the same vector seed without the plusarg, so the residue stays visible as a known failing test.
 
 A cycle watchdog ends a test that makes no progress.
 
@@ -306,11 +306,12 @@ lll_reset_prep                         rst_n and then a soft reset, each while a
 lll_zero_column                        zero channel columns at sigma^2 = 0 in 3, 4 and 8 layers, which end
                                        DEGENERATE, then a clean job
 lll_swap_saturates                     four DFT-like channels on 16 ports at sigma^2 = 1e-3, kept from draws
-                                       whose next swap would saturate R. The QPSK and 256-QAM contexts drop a
-                                       final group and the 16-QAM one ends on a clean-up that drops a group,
-                                       each with OVERFLOW and its REs marked, and the 64-QAM one ends without
-                                       a flag. Then a clean job (the cases of ``lll_zero_column`` and
-                                       ``lll_swap_saturates`` are written by ``dv/tests/lll_given_channels.py``)
+                                       whose next swap would saturate R. The 256-QAM context drops final
+                                       group 2 for a word of R, ends with OVERFLOW and its REs marked, and
+                                       breaks the size condition (noted under ``+lll_word_limits``). The
+                                       others end without a flag. Then a clean job (the cases of
+                                       ``lll_zero_column`` and ``lll_swap_saturates`` are written by
+                                       ``dv/tests/lll_given_channels.py``)
 lll_word_limits                        one directed 8-layer channel on 8 ports at sigma^2 code 8 and cap 16,
                                        which takes 16 swaps and must end without OVERFLOW, at 256-QAM, QPSK,
                                        16- and 64-QAM in turn, each context read back whole with s_re held
@@ -336,9 +337,13 @@ lll_one_cleanup                        an 8 x 8 256-QAM channel whose loop runs 
 lll_d_saturated                        4 layers on 5 ports at cap 32 with a swap that saturates d, so the
                                        context ends with OVERFLOW and marked REs while both conditions hold
 lll_format_limit                       H = [[0.05, 10], [0, 1]] at sigma^2 code 16, whose final groups need
-                                       a multiplier of 142, so both are dropped and the context ends with
-                                       OVERFLOW without CAP, its REs marked and its size condition broken
-                                       (noted under ``+lll_word_limits``)
+                                       a multiplier of 142 and must both be made, with no flag
+lll_correlated_three                   three nearly parallel columns on 3 ports at sigma^2 code 17, 256-QAM,
+                                       whose loop and clean-up pass through T and T^-1 entries past 127, with
+                                       no flag
+lll_full_rank_zero                     a channel of the same kind at sigma^2 = 0, 16-QAM, whose QR diagonal
+                                       stays at 32 codes or more, so it is full rank and must meet both
+                                       conditions with no flag
 ctx_readback                           every word of six READY contexts in both banks (first and last PRB,
                                        swaps, CAP, OVERFLOW and DEGENERATE) and unlisted words, two unused
                                        contexts, then every context FREE with its last owner
@@ -400,7 +405,7 @@ irq_errors                             one framing, reduction or s_apr error per
 carrier_slots                          two slots of the full carrier (make throughput-carrier, not in CI)
 =====================================  ======================================================================
 
-The eight directed reduction tests from ``lll_equal_columns`` to ``lll_format_limit`` each run one job of one PRB alone from reset, on the channels of the model (the cases are written by ``dv/tests/lll_directed.py``). Each reads its context back whole and compares every word with the model's image, the status word, ``T`` and ``T^-1`` included, and then compares the job's REs beat by beat, ``tuser[8]`` included. The first seven hold s_re until the readback is done and also check both conditions on R as read back. The readback check would fail the broken condition of ``lll_format_limit``, so that test runs as a plain script with s_re held after its first RE, and only the monitor and the checker see its condition, which they note. Its generator refuses to write the case unless the model drops both final groups, ends with OVERFLOW without CAP or DEGENERATE, marks the context and breaks the size condition.
+The ten directed reduction tests from ``lll_equal_columns`` to ``lll_full_rank_zero`` each run one job of one PRB alone from reset, on the channels of the model (the cases are written by ``dv/tests/lll_directed.py``). Each holds s_re until its context has been read back whole, compares every word with the model's image, the status word, ``T`` and ``T^-1`` included, checks ``T T^-1 = I`` and both conditions on what it read, and then compares the job's REs beat by beat, ``tuser[8]`` included. The last three, ``lll_format_limit``, ``lll_correlated_three`` and ``lll_full_rank_zero``, must also read CAP and OVERFLOW clear and must not count as singular, whatever the model expects, so both conditions hold there without an excuse. Their generator refuses to write these cases unless the model reduces each without a flag or a mark, finds it full rank, meets both conditions and keeps ``T T^-1 = I``.
 
 Each top-level test runs on every shipped build it applies to, under the name ``top_BUILD_TEST`` (``full``, ``nolr`` or ``noiter``). The full build runs all of them but ``carrier_slots`` and ``throughput``, and it takes ``throughput_full`` for its rate. The builds without reduction or without the iterative pass run the tests of what they change, the corner cases of detection and ``job_boundaries``, ``status_waits``, ``counters``, ``counters_framing``, ``hard_reset_short``, ``hard_reset_sweep``, ``hard_reset_sweep_dense``, ``power_up_min_reset``, ``irq_errors``, every readback test, the tests of the serious review findings (``doc/design_review.rst``) and a smoke set (``dv/tb/tb.mk`` lists them).
 
@@ -557,8 +562,15 @@ Layer counts back to back                all           layers_back_to_back, laye
 Candidates quantized by back-transform   full, noiter  lll_corner (required by the model), also reached in
                                                        rank_deficient
 T T^-1 = I, size and Lovasz conditions   full, noiter  the reduction monitor and checker on every context of every
-                                                       test, lll_word_limits and the directed reduction tests but
-                                                       lll_format_limit (on R as read back), unit_lll
+                                                       test, lll_word_limits and the directed reduction tests (on
+                                                       R as read back), T T^-1 on every context read back whole,
+                                                       unit_lll
+Singular bases and their exemption       full, noiter  lll_degenerate, rank_deficient and lll_corner (singular at
+                                                       sigma^2 = 0 without DEGENERATE or OVERFLOW, so both
+                                                       conditions checked), lll_zero_column, lll_cap_degenerate,
+                                                       ctx_readback and irq_errors (singular and excused),
+                                                       lll_full_rank_zero (full rank at sigma^2 = 0), the
+                                                       reduction monitor in every test
 R upper triangular, diagonal >= 0        all           the reduction monitor (full, noiter); the model requires it
                                                        of every context it prepares, and every test compares the
                                                        tree fields through its LLRs and ctx_readback word by word
@@ -567,16 +579,16 @@ K smallest survivors at every level      all           unit_kbest (lists bit-exa
 Every RE once and in order               all           the job checker in every test, the ordering proofs
 Reduction: swap cap, flags, CNT_LLL_CAP  full, noiter  lll_cap, lll_cap_degenerate, lll_degenerate, lll_corner,
                                                        lll_zero_column, lll_swap_saturates, lll_wide_row,
-                                                       lll_capped_group, lll_d_saturated, lll_format_limit,
-                                                       ctx_readback, irq_errors, and the reduction monitor in
+                                                       lll_capped_group, lll_d_saturated, ctx_readback,
+                                                       irq_errors, and the reduction monitor in
                                                        every test
 Reduction words and clean-ups            full, noiter  lll_loop_row and lll_strong_pair (loop words past 16 bits),
                                                        lll_wide_row_codes (final rows past 16 bits),
                                                        lll_equal_columns (scaled Givens pair), lll_one_cleanup,
                                                        lll_swap_saturates, lll_wide_row, unit_lll (each event
                                                        required), the reduction checker in every test
-Error mark of a reduced context          full, noiter  lll_capped_group, lll_d_saturated, lll_format_limit,
-                                                       lll_swap_saturates, lll_wide_row (``tuser[8]`` against the
+Error mark of a reduced context          full, noiter  lll_capped_group, lll_d_saturated, lll_swap_saturates,
+                                                       lll_wide_row (``tuser[8]`` against the
                                                        model), the reduction checker and monitor in every test
 Context values: QR, T, T^-1, bounds      all           every test through its LLRs, ctx_readback (every field of six
                                                        contexts), the reduction monitor (full, noiter)
@@ -661,8 +673,8 @@ A case asks for readback in a ``readback`` list of its phase, and the model turn
 
 * after every push the host reads ``JOB_LAST`` and keeps the slot of the job's tag, which is the owner that ``CTX_STATE`` must show, also once the context is FREE again. A context never owned since reset must show slot 0;
 * s_ch and s_re can be held after a given beat of the phase and released later, so contexts stay READY, or stay unclaimed, while they are read, and s_apr after a given RE of a rescore job;
-* an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 712 words of the image;
-* in ``lll_word_limits`` and the directed reduction tests but ``lll_format_limit``, the testbench also checks the size and Lovasz conditions on every imaged context, with the exemptions of the numerics note as the status shows them (Checkers), on R recovered from the words read, and ``lll_word_limits`` also fails on OVERFLOW. Each diagonal entry is every code whose ``recip`` and ``r2`` give the words read, and each entry above it every integer whose ``nr`` gives the word read. A condition fails only if it fails for every R in those ranges, which are one code wide for a diagonal below 2.0. The derivation is written in ``dv/tb/tb_readback.svh``;
+* an image step waits for READY, checks ``CTX_STATE`` and field 15 (state 2 and the owner slot), then writes ``CTX_ADDR`` and reads ``CTX_DATA`` for each of the 840 words of the image. Once the status word is read, ``T`` and ``T^-1`` from fields 2 and 4 must lie within ``[-32767, 32767]``, be the identity past the job's levels and give ``T T^-1 = I``;
+* in ``lll_word_limits`` and the directed reduction tests, the testbench also checks the size and Lovasz conditions on every imaged context, with the exemptions of the numerics note (Checkers), on R recovered from the words read. It takes CAP, OVERFLOW and DEGENERATE from the status and the singular verdict of the reduction monitor, and a context without a verdict fails. ``lll_word_limits`` also fails on OVERFLOW, and the last three directed tests on CAP, OVERFLOW or a singular verdict. Each diagonal entry is every code whose ``recip`` and ``r2`` give the words read, and each entry above it every integer whose ``nr`` gives the word read. A condition fails only if it fails for every R in those ranges, which are one code wide for a diagonal below 2.0. The derivation is written in ``dv/tb/tb_readback.svh``;
 * a watch step polls ``CTX_STATE`` through BUSY and READY of the old owner, FREE, and BUSY and READY of the new one. States may be skipped but never reversed, and the new owner's BUSY must be seen. On every poll that finds it BUSY the host reads one word of each field, field 15, and eight words of a reference context in the other bank;
 * a status step waits until a named job has left m_llr, holds or releases m_llr, or polls STATUS until the oldest job waits on a named stream or a context, and when the script holds that wait, three more reads 20 cycles apart must agree (``status_waits``). While m_llr is held, a read of 5 must find a beat presented on m_llr. A status step that names holds (a beat held on m_llr, s_apr stopped at its hold, an s_apr beat presented and not taken, or ``s_apr_tready`` high with no beat presented) first waits until they are in effect, and then four reads 20 cycles apart must each give the code, with the holds in effect at every edge from the start of each read to its data (``iter_status_apr_held``, ``iter_status_held_apr_waiting``);
 * a race step writes ``CTX_ADDR`` while a ``CTX_DATA`` read is presented, with the write three, two and one cycles ahead, in the same cycle and a cycle behind. The write must apply to the read exactly when its BVALID rose at or before the read's AR handshake;
