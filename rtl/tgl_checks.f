@@ -4,6 +4,7 @@ rtl/tgl_ingress_check.sv
 rtl/tgl_qrd_check.sv
 rtl/tgl_lll_clean_check.sv
 rtl/tgl_lll_check.sv
+rtl/tgl_lll_result_check.sv
 rtl/tgl_bounds_check.sv
 rtl/tgl_ctx_check.sv
 rtl/tgl_rot_check.sv
