@@ -28,6 +28,12 @@ def strip(text):
         calls = re.compile(r"^[ \t]*" + instance.group(1) + r"\.\w+\(.*\);[ \t]*\n", re.M)
         text = calls.sub("", text)
 
+        # Blocks that read the removed instance through the design, with the label comments above them
+        block = re.compile(r"(?:^[ \t]*//[^\n]*\n)*^([ \t]*)always\b[^\n]*\bbegin[ \t]*\n(?:(?!\1end\b).*\n)*?\1end[ \t]*\n",
+                           re.M)
+        text = block.sub(lambda match: "" if re.search(r"\bdut\." + instance.group(1) + r"\.", match.group(0))
+                         else match.group(0), text)
+
     leftover = re.search(r"\b(dut\.\w+|" + "|".join(names) + r")\b", text)
     if leftover is not None:
         sys.exit(f"netlist_tb.py: the testbench still refers to {leftover.group(1)}")
