@@ -1,5 +1,5 @@
 set options [dict create -params {} -blackboxes {} -box_names modules -dont_use {} -threads 1 -derate 0 -stages 0 \
-  -port_check 0 -reset_registers {} -reset_count 0 -reset_through {} -reset_share 0]
+  -port_check 0 -reset_registers {} -reset_count 0 -reset_through {} -reset_share 0 -seed 0]
 foreach {name value} $argv {
   dict set options $name $value
 }
@@ -56,10 +56,12 @@ read_sdc [dict get $options -sdc]
 # The derate lengthens every register-to-register path of the layout estimate, so a met clock keeps that
 # share of the period in hand.
 set_layout_estimate -figures [list derate [dict get $options -derate]]
+# A seed above 0 takes the gates in another order, which moves the result by a few percent either way.
+set draw [list -seed [dict get $options -seed]]
 if {[dict get $options -stages]} {
-  synthesize -stages $out/stages
+  synthesize -stages $out/stages {*}$draw
 } else {
-  synthesize
+  synthesize {*}$draw
 }
 
 # RESULTS

@@ -52,6 +52,7 @@ SYNTH_SCRIPT := tools/synth.tcl
 # SYNTH_STAGES = 1 also writes the inner stages of synthesis to OUT_DIR/stages, which guide the equivalence
 # checker and leave the netlist as it is. BLACKBOXES are modules whose cells come from LIBS. BOX_NAMES is
 # modules (the default) or parameters, which names each box given parameters as equiv_ref does.
+# SYNTH_SEED above 0 has synthesis take the gates in another order (its own -seed option).
 # SYNTH_PORT_CHECK = 1 writes OUT_DIR/ports.rpt, which lists every port that a path reaches but no timed
 # path. SYNTH_RESET_REGISTERS (a cell pattern) writes the slack from those registers to OUT_DIR/reset.rpt,
 # and needs SYNTH_RESET_COUNT, the number of them that the netlist must hold. SYNTH_RESET_SHARE, if above
@@ -64,11 +65,12 @@ SYNTH_RESET_REGISTERS ?=
 SYNTH_RESET_COUNT ?= 0
 SYNTH_RESET_THROUGH ?=
 SYNTH_RESET_SHARE ?= 0
+SYNTH_SEED ?= 0
 synth_run = $(SYNTH) --run-record $(1) $(SYNTH_SCRIPT) -top $(2) -params "$(3)" -files $(4) -sdc $(5) -derate $(9) \
   -libs "$(6)" -blackboxes "$(10)" -box_names $(or $(11),modules) -dont_use "$(7)" -threads $(SYNTH_THREADS) \
   -stages $(SYNTH_STAGES) -port_check $(SYNTH_PORT_CHECK) -reset_registers "$(SYNTH_RESET_REGISTERS)" \
   -reset_count $(SYNTH_RESET_COUNT) -reset_through "$(SYNTH_RESET_THROUGH)" -reset_share $(SYNTH_RESET_SHARE) \
-  -out $(8)
+  -seed $(SYNTH_SEED) -out $(8)
 # $(call synth_port_hold,TOP,NETLIST,LIBS,SDC,PORTS,OUT): the router's timer reads the hold slack of every port of
 # the synthesized NETLIST but those that the port check PORTS lists as having no path, and OUT lists each port
 # without a timed hold path
