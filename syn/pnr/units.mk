@@ -413,11 +413,10 @@ PNR_RESET_OUTPUTS_fifo_llr := valid room count
 # limit. Their words are the reduction's matrix and vector types of the full dimension, which the
 # package fixes for every unit of the reduction, so there is no size parameter to shrink them by. Like
 # the Givens rotation, both take the engine's active-high reset, which the reset bench asserts. Their
-# matrix ports set the die rather than their cells. The loop has about 11,700 ports, which need a
-# perimeter about 1.54 times that of a die at 40 % utilization, so its utilization is lowered by the
-# square of that ratio. The final reduction has about 25,000 ports. As a block it keeps M4 and M5,
-# where its pins take every track of every edge (PNR_PIN_TRACKS), and that perimeter needs about 20 %
-# utilization.
+# matrix ports set the die rather than their cells. As blocks they keep M4 and M5, where a pin can
+# take every track of an edge (PNR_PIN_TRACKS), about 21 pins per um. With 16-bit T and mu the loop
+# has 16,581 ports on 17,779 um2 of cells after synthesis, and 11 % utilization leaves about half of
+# the places on its edges free, as its 8-bit layout had.
 PNR_UNITS += lll_loop lll_final
 
 # Reduction engine, speculative swap loop with its swap pipeline. The reset clears the loop state,
@@ -426,7 +425,7 @@ PNR_UNITS += lll_loop lll_final
 # from the last use.
 PNR_TOP_lll_loop := tgl_lll_loop
 PNR_PARAMS_lll_loop :=
-PNR_UTIL_lll_loop := 17
+PNR_UTIL_lll_loop := 11
 PNR_MACROS_lll_loop :=
 PNR_RESET_PORTS_lll_loop := reset=1
 PNR_RESET_OUTPUTS_lll_loop := done clean status mark_error reduce_we swap_we recip_we log_valid
@@ -447,7 +446,7 @@ PNR_ROUTED_HOLD_MARGIN_lll_loop := 5
 # and empties the pipeline, so done, overflow, degenerate and group_we are known.
 PNR_TOP_lll_final := tgl_lll_final
 PNR_PARAMS_lll_final :=
-# Its 35,356 pins at every track of M4 and M5 need a die perimeter of about 1,700 um, which 18 %
+# Its 35,354 pins at every track of M4 and M5 need a die perimeter of about 1,700 um, which 18 %
 # utilization gives.
 PNR_UTIL_lll_final := 18
 PNR_MACROS_lll_final :=
@@ -462,6 +461,9 @@ PNR_PAD_SITES_lll_final := 2
 # is repaired again on the extracted routes, with a margin of 5 ps.
 PNR_HOLD_MARGIN_lll_final := 20
 PNR_ROUTED_HOLD_MARGIN_lll_final := 5
+# Its own registers time its ports at each corner, as for the core. The 8-bit unit of dee9189 laid out
+# so had 254,227 cells instead of 311,669 and met hold by 57.5 ps at WC and 24.3 ps at BC.
+PNR_CORNER_PORTS_lll_final := 1
 
 # Stream inputs with their own glue (drain gating and the count of ended rescore jobs) around
 # the four sides, which have rows of their own. The glue has no module of its own, so the unit is laid
@@ -477,15 +479,16 @@ PNR_RESET_OUTPUTS_ingress := s_re_tready s_ch_tready s_apr_tready re.valid mat.v
 
 # Core of the reduction engine, the R, T and inverse T arrays, reciprocals and displacement with their
 # load, write-back and unload multiplexer, and the swap loop, all flat. The reset clears the loop, so
-# done, clean, status, mark_error and the log strobe are known. Its 17,372 ports set the die as for
-# the final size reduction, so it keeps M4 and M5 for its pins at every track and 20 % utilization.
+# done, clean, status, mark_error and the log strobe are known. Its 23,644 ports set the die as for
+# the final size reduction, so it keeps M4 and M5 for its pins at every track, and 14 % utilization
+# leaves the edges the share of free places that its 8-bit layout had at 20 %.
 # The pin placer puts each pin beside the flops it reaches, and the engine's ports then face those
 # pins.
 PNR_UNITS += lll_core
 
 PNR_TOP_lll_core := tgl_lll_core
 PNR_PARAMS_lll_core :=
-PNR_UTIL_lll_core := 20
+PNR_UTIL_lll_core := 14
 PNR_MACROS_lll_core :=
 PNR_RESET_PORTS_lll_core := reset=1
 PNR_RESET_OUTPUTS_lll_core := done clean status mark_error log_valid
@@ -517,8 +520,9 @@ PNR_UNITS += lll_engine
 # of the core was 26,000 tracks over in global routing, so the channel is 80 um wide on the north
 # side. On the west side it is 110 um, because the detailed router left 908 violations at that corner
 # with 80 um. At 26 % utilization it then still left about 350, most of them between neighbouring
-# pins on the north die edge, so the engine is laid out at 24 %, which gives a die about 736 um
-# square. A ring of 10 um around each block stays free of cells for the nets that reach its pins.
+# pins on the north die edge, so the engine is laid out at 24 %, which gives the 16-bit engine a die
+# about 960 um square. A ring of 10 um around each block stays free of cells for the nets that reach
+# its pins.
 # The engine's matrix ports set the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
