@@ -142,6 +142,9 @@ module tb_llr
         repeat (gap) @(posedge clk);
       end
     end
+
+    // The next run waits for its context load, which can outlast the lists.
+    cand_bus.valid <= 1'b0;
   endtask
 
   // The lists still in the pipe are lost, and the next run reloads its context.
