@@ -142,9 +142,6 @@ module tb_llr
         repeat (gap) @(posedge clk);
       end
     end
-
-    // The next run waits for its context load, which can outlast the lists.
-    cand_bus.valid <= 1'b0;
   endtask
 
   // The lists still in the pipe are lost, and the next run reloads its context.
@@ -184,8 +181,9 @@ module tb_llr
       fork
         drive_run(run, RES_PER_RUN);
         begin
-          // The other entry is free 25 cycles after the previous run's last list.
-          repeat (25 + $urandom_range(0, 16)) @(posedge clk);
+          // The other entry is free 25 cycles after the previous run's last list. Its nine load beats end
+          // within the 48 cycles of this run's lists, so the next run follows the last list at once.
+          repeat (25 + $urandom_range(0, 12)) @(posedge clk);
           if (run + 1 < runs) load_context(run + 1, 1'(((run + 1) % 2)));
         end
       join
