@@ -248,16 +248,16 @@ Lattice reduction
 
 Each engine sends its beats from an output register of its own. A counter holds the kind and index of the next beat and selects the arrays and the row of the Q store straight from its flops, so the multiplexer of R, T, T^-1, the reciprocals, the displacement and Q lies between two registers. The output register can take the first beat of a context while the other engine is still unloading, and it holds that beat until the dispatch turns to its engine. The dispatch has no output register. It passes the beats of the engine in turn through a 2:1 select and gives the ready of the bounds unit to that engine only. The output of ``tgl_lll`` is therefore a path across units, from an engine's output register through one select level in the dispatch into ``tgl_bounds``. The unit checker asserts that an engine holds a stalled beat, that only the engine in turn is released and that each engine sends its beats in order.
 
-Each engine is split into two modules. ``tgl_lll_core`` holds the state arrays with their load from the prep beats, their write-back from the loop and from the final size reduction, the swap loop itself, and the unload multiplexer with the ``out_data`` register. ``tgl_lll_engine`` keeps the control state machine, the header register, the other fields of the output register, the beat counter, the Q rotation and the Q store, and passes the store's unload row to the core. The read and write buses between the arrays and the loop (about 11,700 bits) then stay inside one module, and the core's edge is crossed only by the buses that the engine's own ports carry:
+Each engine is split into two modules. ``tgl_lll_core`` holds the state arrays with their load from the prep beats, their write-back from the loop and from the final size reduction, the swap loop itself, and the unload multiplexer with the ``out_data`` register. ``tgl_lll_engine`` keeps the control state machine, the header register, the other fields of the output register, the beat counter, the Q rotation and the Q store, and passes the store's unload row to the core. The read and write buses between the arrays and the loop (about 16,500 bits) then stay inside one module, and the core's edge is crossed only by the buses that the engine's own ports carry:
 
 ===============  =========  =====  ==================================================
 Core ports       Direction  Bits   Connected to
 ===============  =========  =====  ==================================================
 ``in_data``      input      384    prep beats (R columns, reciprocals, displacement)
-``group_*``      input      6,789  write-back of the final size reduction
+``group_*``      input      8,965  write-back of the final size reduction
 ``r_mat``        output     4,608  final size reduction
-``t_mat``        output     2,048  final size reduction
-``tinv_mat``     output     2,048  final size reduction
+``t_mat``        output     4,096  final size reduction
+``tinv_mat``     output     4,096  final size reduction
 ``recip``        output     384    final size reduction
 ``unload_data``  input      512    Q store row for the unload
 ``out_data``     output     512    beat of the output register
@@ -288,7 +288,9 @@ The inverse square root runs five of its 20 shift-and-add steps per stage in fou
 
 One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of 20 by 13-bit multipliers and 16 rounding adders with their registers.
 
-The final size reduction holds the entries of R above the diagonal in 20 bits, while the engines' arrays and their write-back hold 18. The unit keeps bits 19 and 18 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word at every start, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products (20 by 13 bits), the 29-bit updates and the range checks all work on the 20-bit values. Rows above the group are checked against 20 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider. No row sum of ``T^-1`` is formed. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The unit is started for the final size reduction and for every clean-up through the same ports, and each start reloads the high bits and clears the unit's flags for that engine.
+Groups issue at least two cycles apart, so a group holds the update stage for two cycles. The R updates are made in the first, because the bypass of the next group reads them then. ``T`` and the ``T^-1`` row take the low 8 columns in the first cycle and the high 8 in the second, from a column select and multipliers that registers load a cycle ahead, and the range flags of the high ``T`` columns join the overflow at the commit. The products ``mu R`` and ``mu T`` are formed as 20 by 11 and 16 by 9 products of the wide factor and the narrow one, whichever of ``mu`` and the entry is narrow enough. When neither is, the product is at least ``2^20`` or ``2^16`` and the group overflows in any case, so the unit flags it instead of multiplying. The products of ``T^-1`` stay 16 by 16, because they cancel in the row sum, which is formed exactly in 37 bits and tested against the range of ``T^-1`` at the commit.
+
+The final size reduction holds the entries of R above the diagonal in 20 bits, while the engines' arrays and their write-back hold 18. The unit keeps bits 19 and 18 of the 120 entries above the diagonal of each engine in its own 480 flops. They are loaded with the sign of the engine's word at every start, and every group that is made writes them in the cycle of the engine's write-back. The bypass of the group ahead, the kept row, the mu products (20 by 13 bits), the updates and the range checks all work on the 20-bit values. Rows above the group are checked against 20 bits and row ``j`` against 16 bits. The rows below the group are not checked, because a dropped group can leave them wider. The high bits are written from the registers of the update stage, so nothing is added between the unit's outputs and the engines' write-back multiplexers. The unit is started for the final size reduction and for every clean-up through the same ports, and each start reloads the high bits and clears the unit's flags for that engine.
 
 When the loop raises ``clean``, the engine starts the final size reduction a cycle later and waits in its clean-up state. A cycle after the unit's ``done`` it sends ``clean_end`` from a flop, with ``clean_overflow`` set to the unit's ``overflow`` for the engine, and a cycle later it is back in its loop state. ``clean_end`` therefore comes ``4(n - 1) + 5 + a`` cycles after the first cycle of ``clean``, where ``a`` is the slot wait (0 to 3). The engine latches a group dropped in any clean-up and the DEGENERATE of any clean-up, and clears both at the first beat of the next context. The header's error bit in the output register is set for a framing error of the matrix, a group dropped in a clean-up or in the final size reduction, or ``mark_error``. The status ORs the latched flags into OVERFLOW and DEGENERATE.
 
@@ -296,7 +298,7 @@ The engine registers every beat it takes before its blocks (522 flops), so the c
 
 The engine's output register has a skid entry behind it. An unload take depends only on the engine's state and a registered ``unload_open``, so ``out_ready`` never reaches the core's ``unload_take``, and the skid entry keeps a beat that ``out_ready`` did not accept while the take replaces it. The first beat of a context also waits for an empty main entry, so that no beat of the context before shows after it. The Q store is read a beat ahead, at the row after the counter's, into a register in front of the core, so the row crosses the die in a cycle of its own. Neither moves the beat timing of an unstalled context (``unit_lll`` at vector seeds 1 and 2).
 
-The unit checker (``tgl_lll_check`` with ``tgl_lll_clean_check`` for each engine) asserts that an engine's words of R change during a run of the final size reduction, clean-up or final, only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, that every entry is in 16 bits after a run without a dropped group, and that the loop writes nothing while a run is on. It checks that a clean-up follows only an overflowing size reduction or swap with a clean-up left, that a context never has more clean-ups than its cap allows, that ``clean_end`` comes exactly a cycle after the unit's ``done`` with its overflow, that a due swap with ``a^2 + c^2`` below ``2^10`` is made unless ``a`` and ``c`` are 0, that d after every swap is its own rotation, and that OVERFLOW and the error bit are set exactly for their causes. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
+The unit checker (``tgl_lll_check`` with ``tgl_lll_clean_check`` for each engine, and ``tgl_lll_result_check`` for the contexts that leave) asserts that an engine's words of R change during a run of the final size reduction, clean-up or final, only at the write of one of its groups, that row ``j`` is in 16 bits after its group is made, that every entry is in 16 bits after a run without a dropped group, and that the loop writes nothing while a run is on. It checks that a clean-up follows only an overflowing size reduction or swap with a clean-up left, that a context never has more clean-ups than its cap allows, that ``clean_end`` comes exactly a cycle after the unit's ``done`` with its overflow, that a due swap with ``a^2 + c^2`` below ``2^10`` is made unless ``a`` and ``c`` are 0, that d after every swap is its own rotation, and that OVERFLOW and the error bit are set exactly for their causes. It also asserts the size and Lovasz conditions on every context that leaves, with the tolerances and exemptions of the numerics note.
 
 Reduction latency
 ~~~~~~~~~~~~~~~~~
@@ -400,7 +402,7 @@ Synthesis
 
 Every port has a minimum and a maximum delay in this synthesis, ``rst_n`` included (see Reset). The target fails if a port that a path reaches has no timed path (``ports.rpt`` lists such ports), if a path from a reset register is untimed, or if a reset net misses its share of the period (``reset.rpt``).
 
-In the runs of the README's table (``make synth-full`` and ``make synth-noiter`` at b214ef0, ``make synth-nolr`` at ee5eac4), the latest path of every build by the estimate ends in a gain compensation register of an internal unit of the QR array (unit 0 in full, unit 9 in noiter and unit 4 in nolr). The LLR unit splits its pair differences at the clamp bit and clamps after the slot selection, because the noiter build missed the clock by 173 ps at 7a74aaf on the path from the scaled candidate metrics through the pair difference, rounding and clamp to ``pair_llr``.
+In the runs of the README's table (``make synth-full`` at 43c6c44, ``make synth-noiter`` at 52f71ed and ``make synth-nolr`` at 43c6c44), the latest path of full and noiter by the estimate runs between two stages of the inverse square root in the swap loop of an engine, and that of nolr into the scaled words of the rotation. The worst slack of full under ideal clocks, -1,686 ps, is that of the inverse memory's address in the context store before repair: the select between the write address and the readback address drives the address pins of all its macros from one gate, which the estimate buffers. The LLR unit splits its pair differences at the clamp bit and clamps after the slot selection, because the noiter build missed the clock by 173 ps at 7a74aaf on the path from the scaled candidate metrics through the pair difference, rounding and clamp to ``pair_llr``.
 
 Place and route
 ---------------
@@ -442,28 +444,28 @@ The flat layout of qrd_unit at 6ea2442 ran out of its proof budget of 3,600 s un
 Final size reduction
 ~~~~~~~~~~~~~~~~~~~~
 
-The final size reduction (lll_final) has 23,450 ports, the signal pins of its abstract (below), which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die edge of about 340 um, so the unit is laid out at 20 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
+The final size reduction (lll_final) has 35,356 ports, the signal pins of its abstract (below), which inside ``tgl_lll`` are short wires to the engines. It is a block of the dispatch and holds no blocks, so it routes up to M5 and has its pins on M4 and M5, one at every track of each edge. That needs a die perimeter of about 1,700 um, so the unit is laid out at 18 % utilization. The block keeps the layer rule and has no pins on M6 and M7, because pins there would close the dispatch's own layers over the block and move its power pins to the layer that the dispatch uses for its top stripes.
 
-Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group the largest need of four runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine, and at fa8e267, with 18-bit engine words, 20 bits in the unit and the clean-up hand-over. The timed pins are those of fa8e267, and the figures are in ps:
+Its ports take the delays of the engine logic that faces them instead of the 30 % shares, on a virtual clock that the router aligns with the unit's clock tree. ``make lll-final-budgets`` derives them. It synthesizes ``tgl_lll`` with the final size reduction as a box that is timed at its own pins, with no setup or output delay of its own and the input load of a port buffer (BUFx2) on each input, and takes the worst setup slack at each port group. An input group needs the latest arrival at its pins. An output group needs the time from its pins to the engines' flops, with their setup and the synthesis margin of 5 % of the period. Each figure is rounded up to 5 ps, and the target fails if ``syn/constraints.sdc`` gives a group less, or if a group has no timed pin. The engine's output register moves some of these needs by up to 95 ps, so ``syn/constraints.sdc`` gives each group at least the largest need of five runs of ``make lll-final-budgets``: at 6da3448 without the register, on the RTL of b093cc1 with it (the same target on a copy of the tree with that RTL), at b214ef0, with R in 18 bits in the final size reduction and the error mark in the engine, at fa8e267, with 18-bit engine words, 20 bits in the unit and the clean-up hand-over, and at a429c5d, with 16-bit ``T``, ``T^-1`` and multipliers. The timed pins are those of a429c5d, and the figures are in ps:
 
-==============  ======  ==============  ========  ========  ========  ========  ===================
-Group           Kind    Timed pins      6da3448   b093cc1   b214ef0   fa8e267   constraints.sdc
-==============  ======  ==============  ========  ========  ========  ========  ===================
-start           input   2 of 2          105       105       105       115       115
-n               input   8 of 10         330       250       250       285       330
-r               input   9,216 of 9,216  245       240       245       245       245
-t               input   4,096 of 4,096  190       190       190       190       190
-tinv            input   4,096 of 4,096  190       190       185       190       190
-recip           input   768 of 768      145       145       145       145       145
-done            output  2 of 2          445       445       480       510       510
-overflow        output  2 of 2          250       240       250       275       275
-degenerate      output  2 of 2          250       240       240       270       270
-group_we        output  2 of 2          1,020     1,115     945       1,160     1,160
-group_j         output  4 of 4          1,365     1,200     1,120     1,390     1,390
-group_r         output  2,160 of 4,608  325       345       350       350       350
-group_t         output  1,920 of 2,048  280       340       355       345       355
-group_tinv_row  output  128 of 128      325       340       355       260       355
-==============  ======  ==============  ========  ========  ========  ========  ===================
+==============  ======  ==============  ========  ========  ========  ========  ========  ===================
+Group           Kind    Timed pins      6da3448   b093cc1   b214ef0   fa8e267   a429c5d   constraints.sdc
+==============  ======  ==============  ========  ========  ========  ========  ========  ===================
+start           input   2 of 2          105       105       105       115       115       115
+n               input   8 of 10         330       250       250       285       255       330
+r               input   9,216 of 9,216  245       240       245       245       245       245
+t               input   8,192 of 8,192  190       190       190       190       190       190
+tinv            input   8,192 of 8,192  190       190       185       190       190       190
+recip           input   768 of 768      145       145       145       145       145       145
+done            output  2 of 2          445       445       480       510       480       520
+overflow        output  2 of 2          250       240       250       275       255       290
+degenerate      output  2 of 2          250       240       240       270       240       270
+group_we        output  2 of 2          1,020     1,115     945       1,160     1,320     1,320
+group_j         output  4 of 4          1,365     1,200     1,120     1,390     1,375     1,390
+group_r         output  2,160 of 4,608  325       345       350       350       345       350
+group_t         output  3,840 of 4,096  280       340       355       345       320       355
+group_tinv_row  output  256 of 256      325       340       355       260       335       355
+==============  ======  ==============  ========  ========  ========  ========  ========  ===================
 
 group_j needs the most, because its row and column compares select every word of the write-back multiplexers. The synthesis places no wire between the blocks beyond its own estimate, so the figures hold only as far as the dispatch layout confirms them (Reduction dispatch).
 
@@ -624,6 +626,21 @@ The engine now registers every beat it takes, has a skid entry behind its output
 * At 7e4d8b9 (``PNR_CORES=4``, 24 % utilization, a pin at every track), the row routed with no DRC violation and every net routed, and the routed netlist was proved equal to the RTL. It has 109,869 cells at 25.7 % after layout, 3.0 ps and -255.4 ps of setup and hold slack at WC and 477.7 ps and -74.7 ps at BC, in a flow of 813 s with a proof of 2 s and 6.05 GB. Hold fails at WC at the core's inputs from the final size reduction (``group_j``, ``group_we``), where the core's model asks for about 160 ps of hold, and at BC at the engine's output ports. Both repairs before routing stopped at their limit of buffers, and the repair on the extracted routes did not close the gap.
 
 The hold misses at WC are at the five inputs of the core that select its write-back (``group_j``, ``group_we``), which reach the core through one input buffer. At WC the virtual clock launches them at 873.6 ps for setup and at 325.9 ps for hold, and the core's model asks for 1,373.8 ps of setup and 155.3 ps of hold at these pins. With the 30 % share and the 20 ps minimum, such a path may take at most 102.5 ps for setup and must take at least 297.0 ps for hold, so no padding fits. The early latency lies below the clock of every register of the engine's own logic (841 to 973 ps at WC, 497 to 563 ps at BC). An early latency taken from these registers, a smaller share at these pins or a smaller need at the core's pins would open the window. At BC the misses are at ``r_mat`` from the core (48 ps) and at ``out_hdr`` through the select (5 ps), under the one latency for both corners.
+
+Ports timed at each corner
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A virtual clock has one latency for all corners, so a port on it launches at the soonest arrival of any corner and is captured at the latest. That costs the core's inputs about 335 ps of hold between BC and WC, which is the miss above. The rows lll_core, lll_final and lll_engine therefore time their ports at each corner (``PNR_CORNER_PORTS_unit`` in ``syn/pnr/units.mk``). ``syn/pnr/corner_ports.tcl`` runs after the floorplan and again after the clock tree instead of the alignment of the virtual clock. It moves every port delay of the virtual clock onto the unit's own clock and measures it from the clock pins of the unit's own registers at each corner, the soonest of them for the launch of a hold check and the latest for setup, and the other way round for the capture of an output. This assumes that the neighbour of each port sits on a tree like the unit's own, which the layout of the dispatch must confirm.
+
+The rows were first laid out this way on the RTL of dee9189, with 8-bit ``T`` and ``T^-1``, in build folders of their own. lll_core passed with 200,906 cells (156.3 ps and 31.1 ps of setup and hold slack at WC, 951.3 ps and 19.6 ps at BC) instead of 291,542 cells under the virtual clock, lll_final with 254,227 cells (164.6 ps and 57.5 ps, 934.5 ps and 24.3 ps), and lll_engine on that core passed with 63,640 cells, no DRC violation and the proof equal (118.8 ps and 45.4 ps at WC, 1,003.7 ps and 5.3 ps at BC, flow 984 s). So the hold miss of the engine at its core's inputs is closed by timing the ports at each corner.
+
+The rows of the 16-bit transform were laid out at 43c6c44 by ``make pnr-UNIT`` with ``PNR_CORES=3``, every block before its parent in one build folder, and the README's table gives their figures. lll_loop takes 11 % and lll_core 14 % utilization for their 16,581 and 23,644 ports. The core came to a block about 445 um square, and the engine to a die about 960 um square at 24 %. The engine did not route:
+
+* At 24 % with the channels of 7e4d8b9, global routing stopped 4,551 tracks over, worst at 118 % at the north-east corner of the core. After the clock tree the flow's estimate met setup by 17.1 ps and hold by 6.1 ps, so the hold miss of ``group_j`` and ``group_we`` did not come back.
+* With a north channel of 110 um, global routing stopped 13,010 tracks over, worst at 175 % at the corners of the core.
+* At 20 % utilization, which widens every channel around the blocks, global routing stopped 55,019 tracks over.
+
+The engine's hold fix is therefore shown only on the 8-bit RTL, and the 16-bit engine has no routed layout. The core has 23,644 pins on its edges, against 17,372 with 8-bit words, and in both runs at 24 % the worst overflow lies at the corners of the core block. A next floorplan could lay the core out at a higher utilization, which shrinks the block and lengthens the engine's channels around it, or place the core's pins by the engine's floorplan as the loop's are. Neither was tried.
 
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~

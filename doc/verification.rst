@@ -26,7 +26,7 @@ Bound checkers with concurrent assertions sit on every handshake, FIFO and invar
 * iterative pass: window reads only after the store REs listed before them, no store write over an entry still to be read, the queue bounds, one rescored RE out per RE in and in order, and the rescore pipeline's fold (ready low exactly in the cycle after each issue, every result 18 cycles after its issue, results at least two cycles apart) (``rtl/tgl_iter_check.sv``);
 * units: the RE path timing contract, the consumer cache read windows, context ownership (claim only FREE, READY only from BUSY, release only the owner's), the tree's per-stage latency and its K-smallest survivors, the QR interval and latency, the egress stream rules and credits, and the a priori side ending and waiting only on handed-over rescore jobs (``rtl/*_check.sv``).
 
-The reduction checker (``rtl/tgl_lll_check.sv``, with ``rtl/tgl_lll_clean_check.sv`` for each engine) is bound into every simulation of the reduction, the unit test included. It asserts:
+The reduction checkers (``rtl/tgl_lll_check.sv`` with ``rtl/tgl_lll_clean_check.sv`` for each engine, and ``rtl/tgl_lll_result_check.sv`` for the contexts that leave) are bound into every simulation of the reduction, the unit test included. They assert:
 
 * the stream rules: beats held while stalled on both sides, the beat order, one header through each context, contexts out in arrival order with the header they came with, and each engine's output released only in its turn;
 * the loop: no swap dropped or lost by the Q log and the log within its depth, one writer of an engine's state per cycle, no iteration in loop stage 2 or 4 when one resolves, and the reciprocals exactly 6 cycles after their swap;
@@ -34,7 +34,7 @@ The reduction checker (``rtl/tgl_lll_check.sv``, with ``rtl/tgl_lll_clean_check.
 * clean-ups: one starts only on a word limit of the loop and only while the cap leaves one (``max(1, ceil(C / 16))`` at cap ``C``), the loop never goes on past a word limit without its clean-up or after a limit or a dropped group ended it, the loop writes no array during a clean-up, no swap or reciprocal is outstanding when the final size reduction starts, the clean-up ends in the cycle after the final unit is done, and its overflow equals its dropped groups;
 * the final size reduction: every group resolved, 4 cycles apart, one group committed at a time over both engines, R changed during a run only by a group write and never by the loop, row ``j`` inside 16 bits after its group, the unit's overflow equal to its dropped groups, and every entry inside 16 bits at the end of a run that made every group;
 * the error mark and OVERFLOW: the mark is that of the matrix, of a group dropped in a clean-up or in the final size reduction, or of a saturated ``d``, and OVERFLOW is that of a dropped group, a saturated ``d`` or a loop that ended on a word limit;
-* the results: ``T`` and ``T^-1`` inside ``[-127, 127]``, R upper triangular with a non-negative diagonal, the swap count within the cap, the size and Lovasz conditions, and ``LLL_LAT_MAX`` from the last beat in to the last beat out for a context with a cap of at most 16 when no stall and no context with a larger cap could have held it behind the one ahead.
+* the results: ``T`` and ``T^-1`` inside ``[-32767, 32767]``, R upper triangular with a non-negative diagonal, the swap count within the cap, the size and Lovasz conditions, and ``LLL_LAT_MAX`` from the last beat in to the last beat out for a context with a cap of at most 16 when no stall and no context with a larger cap could have held it behind the one ahead.
 
 The exemptions are those of the numerics note. A singular basis excuses both conditions when its context ends with DEGENERATE or OVERFLOW, and must meet both when it ends with neither. CAP excuses the Lovasz condition, and with a group not made also the size condition. DEGENERATE and OVERFLOW excuse nothing by themselves. A basis counts as singular when a diagonal entry of the QR's R in the leading ``n`` dimensions is 0 or a row of its inverse, taken on the codes by back substitution, has a norm above 1/4, whatever its ``sigma^2``. The monitor judges every context from the RCOL beats into the reduction, and the testbench hands its verdict to the readback check, which never sees that R. The checker sees the dropped groups. The monitor and the readback check see only the status, so they take CAP with OVERFLOW for a dropped group, which also excuses the size condition of a ``d`` saturated under CAP.
 
@@ -783,12 +783,12 @@ The run writes one line per row to ``build/mutants/results.tsv`` (outcome, class
 Results
 ~~~~~~~
 
-The whole table ran in the release run of ``.ci/run`` at 83adc35 (``make mutants`` with 8 jobs, 652 s on a machine otherwise idle), and ``dv/mutants/results.tsv`` is its results file:
+The whole table ran in the run of ``.ci/run`` at d6069cb (``make mutants`` with 8 jobs, 342 s on a machine shared with layouts), and ``dv/mutants/results.tsv`` is its results file:
 
 =================  =====  ===============================================================
 Class              Rows   Rows and evidence
 =================  =====  ===============================================================
-killed             57     every row but the four below, M08 by ``hard_reset_sweep_dense``
+killed             56     every row but the four below, M08 by ``bank_reuse_short``
                           (full), M37 by ``hard_reset_sweep`` (full) and M43 by
                           ``iter_store_rescore``
 proved equivalent  4      M10, M31, M32 and M40, each by its unbounded proof below
@@ -933,7 +933,7 @@ The excluded cover points of the bounds, reduction and ingress checkers are disa
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the whole synthesized netlist of a build from unknown values through a two-cycle reset, checks that every control output is low in reset and known after it, and then passes ``single_layer_qpsk`` with all 72 LLR beats equal to the model. The netlist runs without timing, and it is the synthesized netlist, not a routed one. The RTL's bound checkers, the reduction monitor, the preparation timer and the monitor of the context store's write holds cannot see into a netlist and are left out. ``syn/gls/netlist_tb.py`` removes the last three from a copy of the testbench by pattern.
+``make gls`` runs the whole synthesized netlist of a build from unknown values through a two-cycle reset, checks that every control output is low in reset and known after it, and then passes ``single_layer_qpsk`` with all 72 LLR beats equal to the model. The netlist runs without timing, and it is the synthesized netlist, not a routed one. The RTL's bound checkers, the reduction monitor, the preparation timer and the monitor of the context store's write holds cannot see into a netlist and are left out. ``syn/gls/netlist_tb.py`` removes the last three from a copy of the testbench by pattern, with the blocks that read the removed reduction monitor through the design (the hand-over of its singular verdicts). No test on a netlist reads a context back, so the readback check never asks for a verdict there.
 
 Not covered
 -----------
@@ -944,4 +944,4 @@ Not covered
 * Metric differences from 2^20 to 2^24 below the rescoring cut, which no case reaches, so bits 20 to 23 of the difference in that multiply are not checked. A search of the model over single-layer channels on 16 ports at the ends of the input ranges (samples at 15.9, channel entries from 0.25 to 15.9, sigma^2 from 0.05 to 3.99, every modulation) and over cap-heavy and Rayleigh channels of 2 to 8 layers found no difference above 572,674 (2^19.1, the figure that ``iter_wide_penalty`` reaches). The word lengths alone allow larger ones, since a saturated SIC center can drive one level's increment to the 24-bit limit of the metric, so the bits are not shown dead either. A bound below 2^20 would have to come from the list selection and the channel geometry, and none was derived.
 * The write-hold bound of the context store (32 cycles per context). ``prep_loaded`` prepares every context while the other bank is loaded and reaches 2 cycles per context and 1 per beat (``make test`` at 31f704d), because the design sends a context's prep beats back to back. The bound rests on the argument in the design note and on the assertion of ``tgl_ctx_check``.
 * A datapath reset in mid-stream inside the tree unit's own testbench (it is exercised at the top level by the soft reset tests).
-* No readback reaches the 64-cycle fetch limit. The longest read during detection took 22 cycles in ``top_nolr_ctx_readback_loads`` and 7 in ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit 16d657e), so the limit is checked but its worst case is not provoked.
+* No readback reaches the 64-cycle fetch limit. The longest read during detection took 7 cycles in both ``top_nolr_ctx_readback_loads`` and ``top_full_ctx_readback_loads`` (``make test``, seed 1, commit d6069cb), so the limit is checked but its worst case is not provoked.
