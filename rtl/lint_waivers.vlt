@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_*_if.sv"
 
 // The PRB count of a bank only bounds the ingress checker, which the lint build does not read.
 lint_off -rule UNUSEDPARAM -file "*rtl/tgl_ingress.sv" -match "*'NUM_PRB_P'*"
+
+// The steps ahead of the rounding leave only y to read, and their x is not needed after the last step.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tgl_invsqrt.sv" -match "*'tail'*"

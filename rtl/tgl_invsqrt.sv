@@ -1,4 +1,4 @@
-// Pipelined shift-and-add inverse square root of rho^2, five normalization steps a stage.
+// Pipelined shift-and-add inverse square root of rho^2, four normalization steps a stage.
 module tgl_invsqrt
   import tgl_pkg::*;
 (
@@ -10,8 +10,11 @@ module tgl_invsqrt
     output logic [INVSQRT_W-1:0] out_value   // U5.18
 );
 
-  localparam int STEPS_PER_STAGE = 5;
-  localparam int STEP_STAGES = INVSQRT_ITER / STEPS_PER_STAGE;
+  localparam int LEAD_STEPS = 2;  // steps behind the normalization
+  localparam int STEPS_PER_STAGE = 4;
+  localparam int TAIL_STEPS = 2;  // steps ahead of the rounding
+  localparam int STEP_STAGES = (INVSQRT_ITER - LEAD_STEPS - TAIL_STEPS) / STEPS_PER_STAGE;
+  localparam int TAIL_FIRST = LEAD_STEPS + STEP_STAGES * STEPS_PER_STAGE + 1;
   localparam int LATENCY = STEP_STAGES + 2;
   localparam int LEAD_W = $clog2(RHO2_W);
   localparam int X_W = RHO2_W;  // x stays below 2^32
@@ -22,7 +25,7 @@ module tgl_invsqrt
   localparam int SCALE_LEAD = $clog2(RHO2_MIN);
   localparam int SCALE_HALF = RHO2_SCALE / 2;
 
-  if (INVSQRT_ITER % STEPS_PER_STAGE != 0) begin : g_step_error
+  if (TAIL_FIRST + TAIL_STEPS - 1 != INVSQRT_ITER) begin : g_step_error
     $error(
         "tgl_invsqrt: %0d iterations do not split into stages of %0d", INVSQRT_ITER, STEPS_PER_STAGE
     );
@@ -49,11 +52,11 @@ module tgl_invsqrt
     return next;
   endfunction
 
-  function automatic state_t stage_steps(input state_t current, input int first);
+  function automatic state_t stage_steps(input state_t current, input int first, input int count);
     state_t next;
 
     next = current;
-    for (int offset = 0; offset < STEPS_PER_STAGE; offset++) next = step(next, first + offset);
+    for (int offset = 0; offset < count; offset++) next = step(next, first + offset);
     return next;
   endfunction
 
@@ -63,6 +66,7 @@ module tgl_invsqrt
   logic [LEAD_W-1:0] lead;
   logic [LEAD_W-1:0] shift;
   logic [LEAD_W-1:0] half_shift;
+  state_t normalized;
 
   always_comb begin
     lead = '0;
@@ -73,6 +77,9 @@ module tgl_invsqrt
     shift[0] = 1'b0;
     half_shift = shift >> 1;
     if (lead < LEAD_W'(SCALE_LEAD)) half_shift = half_shift - LEAD_W'(SCALE_HALF);
+    normalized.x = in_value << shift;
+    normalized.y = Y_W'(Y_START);
+    normalized.half_shift = half_shift;
   end
 
   // STEPS
@@ -85,24 +92,23 @@ module tgl_invsqrt
   end
 
   always_ff @(posedge clk) begin
-    state_pipe[0].x <= in_value << shift;
-    state_pipe[0].y <= Y_W'(Y_START);
-    state_pipe[0].half_shift <= half_shift;
+    state_pipe[0] <= stage_steps(normalized, 1, LEAD_STEPS);
     for (int stage = 0; stage < STEP_STAGES; stage++) begin
-      state_pipe[stage+1] <= stage_steps(state_pipe[stage], STEPS_PER_STAGE * stage + 1);
+      state_pipe[stage+1] <=
+          stage_steps(state_pipe[stage], LEAD_STEPS + STEPS_PER_STAGE * stage + 1, STEPS_PER_STAGE);
     end
   end
 
   // ROUND
+  state_t tail;
   logic [LEAD_W-1:0] round_shift;
   logic [Y_W:0] rounded;
 
   always_comb begin
+    tail = stage_steps(state_pipe[STEP_STAGES], TAIL_FIRST, TAIL_STEPS);
     round_shift = LEAD_W'(ROUND_BASE) - state_pipe[STEP_STAGES].half_shift;
-    if (round_shift == '0) rounded = (Y_W + 1)'(state_pipe[STEP_STAGES].y);
-    else
-      rounded = ((Y_W + 1)'(state_pipe[STEP_STAGES].y) + ((Y_W + 1)'(1) << (round_shift - 1))) >>
-          round_shift;
+    if (round_shift == '0) rounded = (Y_W + 1)'(tail.y);
+    else rounded = ((Y_W + 1)'(tail.y) + ((Y_W + 1)'(1) << (round_shift - 1))) >> round_shift;
   end
 
   always_ff @(posedge clk) begin

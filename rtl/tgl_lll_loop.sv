@@ -175,9 +175,15 @@ module tgl_lll_loop
     end
   end
 
+  // Each pair of rows takes its products from a copy of mu of its own, because mu alone would drive
+  // 48 multipliers. Synthesis would join the equal copies, so they are kept.
+  localparam int MU_COPIES = DIM / 2;
+  localparam int MU_COPY_ROWS = DIM / MU_COPIES;
+
   logic s3_valid;
   logic [DIM_W-1:0] s3_k;
   mu_t s3_mu;
+  (* keep *) mu_t [MU_COPIES-1:0] s3_mu_rows;
   logic s3_mu_zero;
   logic s3_mu_over;
   logic s3_singular;
@@ -201,6 +207,7 @@ module tgl_lll_loop
   always_ff @(posedge clk) begin
     s3_k        <= s2_k;
     s3_mu       <= mu_zero ? '0 : mu_wide[MU_W-1:0];
+    s3_mu_rows  <= {MU_COPIES{mu_zero ? '0 : mu_wide[MU_W-1:0]}};
     s3_mu_zero  <= mu_zero;
     s3_mu_over  <= mu_overflows(mu_wide);
     s3_singular <= s2_b_zero && !s2_a_zero;
@@ -241,9 +248,9 @@ module tgl_lll_loop
     s4_c        <= s3_c;
     s4_a_new    <= s3_a - s3_mu * s3_b;
     for (int row = 0; row < DIM; row++) begin
-      s4_r_new[row]    <= rsum_t'(s3_col_k[row]) - s3_mu * s3_col_j[row];
-      s4_t_new[row]    <= tsum_t'(s3_t_k[row]) - s3_mu * s3_t_j[row];
-      s4_tinv_new[row] <= tsum_t'(s3_tinv_j[row]) + s3_mu * s3_tinv_k[row];
+      s4_r_new[row]    <= rsum_t'(s3_col_k[row]) - s3_mu_rows[row/MU_COPY_ROWS] * s3_col_j[row];
+      s4_t_new[row]    <= tsum_t'(s3_t_k[row]) - s3_mu_rows[row/MU_COPY_ROWS] * s3_t_j[row];
+      s4_tinv_new[row] <= tsum_t'(s3_tinv_j[row]) + s3_mu_rows[row/MU_COPY_ROWS] * s3_tinv_k[row];
     end
   end
 
