@@ -268,7 +268,7 @@ control          both       49     clock, reset, load strobes, loop start and re
 
 The core holds every entry of R in 18 bits, and the loop works on these words. Its mu product takes an 18-bit entry and its update adders are 27 bits wide. The diagonal stays within 16 bits, so the Lovasz test, the squares and ``rho2`` keep their widths. A reduced ``R[k-1][k]`` also lies within 16 bits whenever a swap can be due, so the loop carries only its low 16 bits past the update. A prep beat loads its 16-bit words sign-extended, and the unload sends the low 16 bits.
 
-The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, range checks and Lovasz result, and a swap or a stop cancels the iterations behind it. A swap runs through the inverse square root, the Givens pair and the rotation of the two rows of R and of the displacement. The rotated rows are registered with their range flags before they are written, because a swap whose rotated R leaves 18 bits or whose new diagonal leaves 16 bits is not made. A swap that saturates d is made. It sets OVERFLOW and the core's sticky ``mark_error``, which the engine turns into the error bit of the context. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
+The loop issues a new ``k`` every other cycle on the guess that the iteration ahead keeps its pair. An iteration takes five stages to its size reduction, range checks and Lovasz result, and a swap or a stop cancels the iterations behind it. Each pair of rows multiplies by a copy of mu of its own, so that mu drives 6 products instead of 48, and the copies are kept because synthesis would join them. A swap runs through the inverse square root, the Givens pair and the rotation of the two rows of R and of the displacement. The rotated rows are registered with their range flags before they are written, because a swap whose rotated R leaves 18 bits or whose new diagonal leaves 16 bits is not made. A swap that saturates d is made. It sets OVERFLOW and the core's sticky ``mark_error``, which the engine turns into the error bit of the context. The reciprocals of the two new diagonals come from two Newton-Raphson units. An iteration that needs one of them is issued a cycle before the units deliver it and takes it straight from their output. The rotation of Q does not feed the loop, so it is replayed from a four-entry swap log at 8 columns a cycle, and the loop waits only when the log is full.
 
 When ``a^2 + c^2`` is below ``2^10``, the loop takes ``a`` and ``c`` times ``2^5`` into the Givens products. The inverse square root takes such an input as the value times ``2^10``. Its normalized mantissa is the same, so the unit only lowers the final shift by 5, and nothing is added in front of its leading-one detector. A due swap stops the loop with DEGENERATE only when ``a`` and ``c`` are both 0.
 
@@ -284,7 +284,7 @@ Loop hand-over      Direction  Meaning
 ``mark_error``      output     sticky until the loop start, a swap saturated d
 ==================  =========  ========================================================
 
-The inverse square root runs five of its 20 shift-and-add steps per stage in four stages, so with its normalization and rounding it takes 6 cycles. Each step takes its decision from the carry out of bit 31 of its own three-input adder, so no comparator sits between the steps of a stage. From step 16 on, ``x >> 2i`` is 0 and the adders of the last stage have two inputs. Four steps per stage would add a cycle to every swap, and the bound below would then exceed 546 cycles.
+The inverse square root runs its 20 shift-and-add steps in 6 cycles. The first cycle normalizes the input and takes steps 1 and 2, four stages take four steps each, and the last cycle takes steps 19 and 20 ahead of the rounding. Each step takes its decision from the carry out of bit 31 of its own three-input adder, so no comparator sits between the steps of a stage. From step 16 on, ``x >> 2i`` is 0 and those adders have two inputs. With five steps in each of four stages and none in the first and last cycles, a stage set the clock in the synthesis of the whole design. Three steps a stage would add a cycle to every swap, and the bound below would then exceed 546 cycles.
 
 One final size reduction serves both engines. It runs one group every 4 cycles with every column of the group in parallel, and each engine has its own issue cycles, so the engines never delay each other. A group reads the row that the group above it wrote, so the groups are serial. The group behind a group carries its row both with and without the updates of the group ahead, and the overflow of the group ahead selects one after rounding, so an overflowing group costs its engine no slot. The second copy costs 16 pairs of 20 by 13-bit multipliers and 16 rounding adders with their registers.
 
