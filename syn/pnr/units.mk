@@ -514,15 +514,13 @@ PNR_CORNER_PORTS_lll_core := 1
 PNR_UNITS += lll_engine
 
 # Reduction engine, control, header register and output register around its core, Givens rotation and
-# Q rows as blocks (PNR_PLACEMENT_unit). The core takes the north-west corner and the two small blocks
-# the south-east corner, out of the way of the nets between the core's pins and the engine's ports,
-# which the pin placer puts across a channel from them. With a channel of 30 um the south-west corner
-# of the core was 26,000 tracks over in global routing, so the channel is 80 um wide on the north
-# side. On the west side it is 110 um, because the detailed router left 908 violations at that corner
-# with 80 um. At 26 % utilization it then still left about 350, most of them between neighbouring
-# pins on the north die edge, so the engine is laid out at 24 %, which gives the 16-bit engine a die
-# about 960 um square. A ring of 10 um around each block stays free of cells for the nets that reach
-# its pins.
+# Q rows as blocks (PNR_PLACEMENT_unit). The core sits in the middle of the die, so that its pins on
+# every edge face a die edge across a channel of the same width, and the two small blocks take the
+# south-east corner, out of the core's shadow. With the core in the north-west corner the 16-bit core's
+# pins had to spread along the die edges inside channels of 80 um and 110 um, and global routing
+# stopped with the worst overflow at the core's corners. At 24 % utilization the 16-bit engine has a
+# die about 960 um square, with channels of about 256 um. A ring of 10 um around each block stays free
+# of cells for the nets that reach its pins.
 # The engine's matrix ports set the die edge, so its pins are placed at every track.
 PNR_TOP_lll_engine := tgl_lll_engine
 PNR_PARAMS_lll_engine :=
