@@ -804,7 +804,7 @@ Proofs
 
 The proof scripts in ``dv/mutants/equiv`` run in yosys and sby on the product RTL and the mutated copy, and the first line of each says whether it is bounded or unbounded.
 
-* M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The stage-5 and rotation registers that steer the loop are cut to shared free inputs (the Lovasz terms, the overflow, singular and zero-pair flags, the range flag of a rotated row and the saturation of a rotated d), and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves every port and every register of the two copies equal from any common state, and stage 3's valid bit equal outside reset. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. ``clean_end`` and ``clean_overflow`` are left free, because a clean-up starts only with the pipeline empty. The cover task reaches a flush with stage 3 valid after a swap and after a clean-up. The proof is unbounded, and ``make mutant-proofs MUTANTS=M31`` passed in 17 s on the RTL of 97e0c4b. On scratch copies the miter fails with stage 2 or stage 4 kept through a flush, with a clean-up that ends in the done state and with a saturated d left unmarked.
+* M31 lets stage 3 of the reduction loop keep its valid bit through a flush. The stage-5 and rotation registers that steer the loop are cut to shared free inputs (the Lovasz terms, the overflow, singular and zero-pair flags, the range flag of a rotated row and the saturation of a rotated d), and the proof takes two steps with abc pdr. The first proves on the original loop that stage 2 is empty at every flush, and the second, a miter that assumes this, proves every port and every register of the two copies equal from any common state, and stage 3's valid bit equal outside reset. It holds for resets of at least two cycles, and it assumes the loop's input rules from the engine, which are asserted only in simulation. ``clean_end`` and ``clean_overflow`` are left free, because a clean-up starts only with the pipeline empty. The cover task reaches a flush with stage 3 valid after a swap and after a clean-up. The copies of mu carry a keep attribute for synthesis, which the script removes before the datapath is pruned, because no control decision reads them. The proof is unbounded, and ``make mutant-proofs MUTANTS=M31`` passed in 17 s on the RTL of 97e0c4b and in 19 s on the RTL of 25f0d40. With the copies kept, abc pdr had not passed the miter's first frame after a minute, and the row ended not proved in a run of the whole table. On scratch copies the miter fails with stage 2 or stage 4 kept through a flush, with a clean-up that ends in the done state and with a saturated d left unmarked.
 * M32 selects past the end of the inverse square root's valid pipe. A state-matched proof of ``tgl_invsqrt`` matches every register by name and proves each next state and output equal by induction, which is unbounded.
 * M37 keeps a tree-load flag of the context store out of reset. A miter of the whole store, with its RAMs left empty and the tree read schedule a shared free input, proves the tree-load valid bits equal outside reset by k-induction of depth 4, for resets of at least two cycles. That a cache level written during a reset is reloaded before any RE reads it is argued in the proof file, not proved. The row is killed before its proof runs, because ``hard_reset_sweep`` makes the context store's checker report a tree level loaded without a trigger at two of its resets, when a tree read is in flight as rst_n falls. No output beat differs there, which fits the proof.
 * M40 gives the start flag of the QR boundary a reset value of 1. The fault adds one boundary operation of stage 0 without a valid token in the first cycle after a reset, and the stage-0 start 15 cycles later writes every direction register it touched again before a valid cell reads one. A miter of the whole QR array, with the CORDIC engines empty and the boundary directions cut to free values (shared by the two copies for an operation with a valid token and separate otherwise), proves the cell tags and directions and the control outputs equal by induction of depth 1 (smtbmc with yices), for resets of one cycle or more. An invariant is proved with them: the phase, the row tokens and the boundary starts follow from the cycles since reset, every valid cell operation finds the valid boundary operation of its row a fixed number of positions ahead, and every direction register group whose last writer had a valid token holds the same value in both copies. That the cut directions stand for the empty engines is argued in the harness, not proved. The cover task reaches the extra start of the faulty copy and a valid stage-0 cell read. The harness follows the reset registers of the array, starts its checks two cycles after the first reset and observes the lag registers of the internal units. ``make mutant-proofs MUTANTS=M40`` passed in 159 s at 14c1788, where each unit is wired only to the words its schedule reads. On scratch copies the proof ends undecided with start_busy also forced to 1 outside reset, and a 22-cycle BMC of the miter fails at step 17 with the stage-0 negate write forced to 0.

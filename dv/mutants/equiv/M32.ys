@@ -4,7 +4,7 @@
 # bit, which the selection below asserts on both copies, so the datapath and out_value are the same
 # logic in both. With out_value removed, every flop keeps its name in both copies, and matching them by
 # name and proving each next state and out_valid equal proves the two units equal from any common
-# state, reset included. Proving the datapath bit by bit as well ran past the time limit once the
+# state, reset included. Proving the datapath bit by bit as well ran past the time limit when the
 # unit took five steps a stage.
 read_slang -Wno-error=range-oob {gold}/tgl_pkg.sv {gold}/tgl_invsqrt.sv --top tgl_invsqrt
 hierarchy -top tgl_invsqrt

@@ -36,6 +36,8 @@ yosys expose w:obs_*
 yosys cd ..
 
 # Only the control outputs stay ports, so the datapath falls away before the memories are mapped.
+# The copies of mu are kept against merging in synthesis, and would hold the datapath here.
+yosys setattr -unset keep w:s3_mu_rows
 yosys delete -port w:r w:t w:tinv w:recip w:d
 yosys delete -port w:reduce_r_col w:reduce_t_col w:reduce_tinv_row w:swap_r_* w:swap_t_* \
   w:swap_tinv_* w:swap_d_* w:recip_upper w:recip_lower w:log_cg w:log_sg
