@@ -578,7 +578,7 @@ Run  Commit   Density  Cells    Util   WC setup  WC hold  BC setup  BC hold  DRC
 * Run 2 spread the cells at a density of 0.35 (``PNR_DENSITY_lll_core``). Its clock tree came out at 520 to 529 ps at WC instead of 656 to 663 ps, the repair after global routing left -174 ps of hold slack instead of -271 ps, and the repair on the extracted routes met hold in 4 rounds. Global routing began 189,311 tracks over and ended 9,719 over, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``n`` into a word of T. The abstract has 5,643 signal pins on M4 and 10,701 on M5.
 * Run 3 is the core with 18-bit R words and the clean-up hand-over, with the settings of run 2 (149,557 cells after synthesis, 18,370 of them registers, and 4.9 GB). Its repairs inserted 42,354 hold buffers after the clock tree and 46,045 after global routing, detailed routing ended with no DRC violation and every net routed, the outputs were known after the reset, and the routed netlist was proved equal to the RTL. The worst setup path at WC runs from ``log_ready`` into a word of T.
 
-The engine places the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge has to cross another block (``syn/pnr/lll_engine_blocks.tcl``). Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
+In the runs below and up to 43c6c44 the engine placed the core in its north-west corner and the Q store and the Givens rotation in the south-east corner, below and east of the core, so that no straight route from a pin of the core to the die edge had to cross another block. Synthesis gave 882 cells, the three boxes among them. Both runs were made by ``make pnr-lll_engine`` with ``PNR_CORES=4``:
 
 ===  =======  ==============  ====  ========  =====  ================================================
 Run  Commit   Channel to die  Util  Core um2  Flow   Result
@@ -634,13 +634,13 @@ A virtual clock has one latency for all corners, so a port on it launches at the
 
 The rows were first laid out this way on the RTL of dee9189, with 8-bit ``T`` and ``T^-1``, in build folders of their own. lll_core passed with 200,906 cells (156.3 ps and 31.1 ps of setup and hold slack at WC, 951.3 ps and 19.6 ps at BC) instead of 291,542 cells under the virtual clock, lll_final with 254,227 cells (164.6 ps and 57.5 ps, 934.5 ps and 24.3 ps), and lll_engine on that core passed with 63,640 cells, no DRC violation and the proof equal (118.8 ps and 45.4 ps at WC, 1,003.7 ps and 5.3 ps at BC, flow 984 s). So the hold miss of the engine at its core's inputs is closed by timing the ports at each corner.
 
-The rows of the 16-bit transform were laid out at 43c6c44 by ``make pnr-UNIT`` with ``PNR_CORES=3``, every block before its parent in one build folder, and the README's table gives their figures. lll_loop takes 11 % and lll_core 14 % utilization for their 16,581 and 23,644 ports. The core came to a block about 445 um square, and the engine to a die about 960 um square at 24 %. The engine did not route:
+The rows of the 16-bit transform were first laid out at 43c6c44 by ``make pnr-UNIT`` with ``PNR_CORES=3``, every block before its parent in one build folder. lll_loop takes 11 % and lll_core 14 % utilization for their 16,581 and 23,644 ports. The core came to a block about 445 um square, and the engine to a die about 960 um square at 24 %. The engine did not route:
 
 * At 24 % with the channels of 7e4d8b9, global routing stopped 4,551 tracks over, worst at 118 % at the north-east corner of the core. After the clock tree the flow's estimate met setup by 17.1 ps and hold by 6.1 ps, so the hold miss of ``group_j`` and ``group_we`` did not come back.
 * With a north channel of 110 um, global routing stopped 13,010 tracks over, worst at 175 % at the corners of the core.
 * At 20 % utilization, which widens every channel around the blocks, global routing stopped 55,019 tracks over.
 
-The engine's hold fix is therefore shown only on the 8-bit RTL, and the 16-bit engine has no routed layout. The core has 23,644 pins on its edges, against 17,372 with 8-bit words, and in both runs at 24 % the worst overflow lies at the corners of the core block. A next floorplan could lay the core out at a higher utilization, which shrinks the block and lengthens the engine's channels around it, or place the core's pins by the engine's floorplan as the loop's are. Neither was tried.
+The core has 23,644 pins on its edges, against 17,372 with 8-bit words, and in both runs at 24 % the worst overflow lay at the corners of the core block, where the pins of the north and west edges had to spread along die edges twice their length inside the narrow channels. The engine now places its core in the middle of the die, with a channel of about 256 um on every side, and the Q store and the Givens rotation in the south-east corner, 10 um from the die edges and outside the core's shadow on both sides (``syn/pnr/lll_engine_blocks.tcl``). Each edge of the core then faces a die edge across a channel as wide as the others, and the engine's ports spread out from the core's pins to both sides. Laid out so at 25f0d40 (``make pnr-lll_engine``, ``PNR_CORES=3``) on the core, Q store and Givens rotation of that commit, global routing ended 5,137 tracks over on 0.1 % of the die, worst beside the west edge of the Q store, and the detailed router left no violation. The row passed with 71,256 cells, 68.99 ps and 15.82 ps of setup and hold slack at WC and 881.12 ps and 10.71 ps at BC, and the proof equal. The tightest slacks at the block pins were 98.27 ps of hold at WC and 10.79 ps at BC.
 
 Reduction dispatch
 ~~~~~~~~~~~~~~~~~~
@@ -652,6 +652,13 @@ The dispatch of ``tgl_lll`` (row lll) holds the engine turns and the select of t
 The release pass (``make pnr`` at 95dddb0) ran the row on the failing engine's abstract, as the block flow allows. It stopped there when the disk filled, and ``make pnr-lll`` at the same commit then took it through synthesis (678 cells, the three boxes among them), floorplan, block placement and placement on a die 1,880 um square at 31 % utilization. Timing-driven global placement ended with a worst slack of -6.6 ns and a wire length of 27.1 m, and the timing repair of the clock tree stage used up the machine's 23 GB of memory and was killed, so the row has no routed result.
 
 The row was run twice more on the layouts of lll_final at ee5eac4 and of lll_engine on the RTL of b214ef0, by ``make pnr-lll`` with ``PNR_CORES=4`` and the machine otherwise idle. The first run stopped as at 95dddb0: the timing repair after the clock tree reached 24.4 GB within a minute and was killed. The second skipped the repairs after the clock tree and global routing (``PNR_SKIP_REPAIR_lll``). Its timing-driven global placement ended with a worst slack of -2.4 ns, the clock tree was built, and global routing stopped after 13 of its 30 extra rounds with 3,033,266 tracks over on 1,137,420 gcell edges. The router reports that 31,869 nets must cross the channel between the west engine and the final size reduction, where it counts 19,514 tracks. The side-by-side floorplan therefore cannot route, whatever the timing, and the dispatch needs a plan in which each engine's words meet the final size reduction along a longer edge, or a final size reduction split per engine.
+
+Once the engine routed, we laid the row out twice at 25f0d40 with the final size reduction flat between the engines instead of as a block, so that its cells could spread toward the pins of both engines. Both runs were ``make pnr-lll`` with ``PNR_CORES=3`` on the engine layout of that commit, and both ended in the timing repair after the clock tree, which the machine's 23 GB could not hold:
+
+* With the engines west and east of the middle at 35 % utilization, on a die about 2,314 um square, placement ended with a wire length of 48.9 m and the clock tree with a skew of 982 ps. The repair was killed at 24.3 GB after 1,327 s.
+* With the engines south and north of the middle, the south engine mirrored so that the pins of both face the final size reduction, placement ended with a wire length of 41.0 m. The repair, limited to the worst 5 % of the failing endpoints, was killed at 24.35 GB less than two minutes into the clock tree stage.
+
+Neither setting was kept, and the row stays as described above, with the final size reduction as a block and the repairs skipped. It was not laid out again on the engine of 25f0d40. Tens of thousands of nets join the engines to the shared final size reduction, 31,869 of them across one channel in the run with the repairs skipped, so we expect the row to route only with a final size reduction inside each engine or a narrower interface between them, which is a change of the architecture.
 
 Before the release we took it through synthesis, floorplan, block placement, power grid and placement with a stand-in for the engine abstract, a macro 720 um square with the engine's 16,164 ports on M4 and M5 and a timing model without delays, and with the abstract of lll_final that had its pins where the pin placer put them. The core came to 1,965 um square, and the script placed the engines 59 um from the final size reduction. These figures test the row and its scripts, not the engine. Global routing of that trial began 5,870,937 tracks over. We take the cause to be the order of the pins, since each of the about 23,460 nets between the blocks runs between pins that the two abstracts placed without regard to each other. The pins of both blocks would have to face each other in one order for the dispatch to route, and the plan above for lll_final did not route inside the unit. The interface of about 14,900 pins between each engine and the final size reduction, of which the 6,286 group outputs reach both engines, is therefore the main risk of this row.
 
